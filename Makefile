@@ -9,6 +9,7 @@ BUILD     ?= build
 RTL_F     := rtl/tbr_prp.f
 MACRO_F   := rtl/macros/macros_sim.f
 ONLY      ?=
+JOBS      ?=
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model formal mutants synth clean tools-check
 
@@ -34,7 +35,7 @@ lint-slang:
 # -----------------------------------------------------------------------------
 
 test:
-	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(if $(ONLY),--only '$(ONLY)')
+	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') $(if $(JOBS),--jobs $(JOBS))
 	$(if $(ONLY),,python3 dv/scripts/check_pcaps.py)
 
 # -----------------------------------------------------------------------------
