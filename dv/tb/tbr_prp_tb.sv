@@ -215,6 +215,8 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_env.svh"
   `include "tbr_prp_tb_rx_tests.svh"
   `include "tbr_prp_tb_tx_tests.svh"
+  `include "tbr_prp_tb_tx2_tests.svh"
+  `include "tbr_prp_tb_fw_tests.svh"
   `include "tbr_prp_tb_sub_tests.svh"
 
   initial begin

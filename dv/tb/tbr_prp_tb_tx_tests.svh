@@ -10,7 +10,7 @@ task automatic run_tx_test(string name);
     "tx_stamp":        test_tx_stamp();
     "tx_wrap":         test_tx_wrap();
     "tx_resets":       test_tx_resets();
-    default:           run_sub_test(name);
+    default:           run_tx2_test(name);
   endcase
 endtask
 

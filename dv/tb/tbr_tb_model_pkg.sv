@@ -1323,6 +1323,19 @@ package tbr_tb_model_pkg;
     int                    copy_index                                    [2];
     realtime               t_sfd0                                        [2];
 
+    // a second template that a frame may be built from while a rewrite runs
+    bytes_t                alt_template;
+    int                    alt_frames;
+
+    // previous state, still allowed on a frame whose TX_EN rose before its cancel
+    int unsigned           prev_stnum;
+    int unsigned           prev_next_sq                                  [2];
+    int                    prev_copy_index                               [2];
+    realtime               prev_until;
+
+    // a LAN back from an outage may skip the copies it missed
+    bit                    resync                                        [2];
+
     function longint unsigned interval(int copy_index);
       longint unsigned value;
       value = t_min;
@@ -1348,6 +1361,19 @@ package tbr_tb_model_pkg;
     logic   [11:0] user;
     int            seq;  // -1 before the first RCT number is known
     bit            on_lan                                          [2];
+  endclass
+
+  class tx_pub_sent;
+    int          pub;
+    int          port;
+    int unsigned stnum;
+    int unsigned sqnum;
+    int          copy;
+    bit          old_state;
+    bit          alt;
+    realtime     t_en;
+    realtime     t_sfd;
+    realtime     t_end;
   endclass
 
   class tx_model extends tx_listener;
@@ -1378,12 +1404,20 @@ package tbr_tb_model_pkg;
     real                 trip_limit_ns;
     real                 copy_limit_ns;
 
+    // publication frames as sent, and sequence numbers that must not repeat
+    bit                  log_pub;
+    tx_pub_sent          pub_log           [ $];
+    bit                  unique_seq;
+    string               seq_user[int];
+    int                  last_host_seq     [ 2];
+
     function new(time_model clock);
       this.clock     = clock;
       trip_limit_ns  = 400.0;
       copy_limit_ns  = 16.0;
       max_copy_index = 20;
       for (int index = 0; index < 64; index++) pubs[index] = new();
+      last_host_seq = '{-1, -1};
     endfunction
 
     function real mono_to_sim(real mono_ns);
@@ -1400,10 +1434,16 @@ package tbr_tb_model_pkg;
       end
     endfunction
 
-    function void new_state(int pub, realtime when);
+    // The cancel of the old state follows the pin within five core cycles;
+    // a frame whose TX_EN rose before that may still carry the old state.
+    function void new_state(int pub, realtime when, real cancel_after_ns = 10.0);
       pub_model state;
-      state              = pubs[pub];
-      state.stnum        = (state.stnum == 32'hFFFF_FFFF) ? 1 : state.stnum + 1;
+      state                 = pubs[pub];
+      state.prev_stnum      = state.stnum;
+      state.prev_next_sq    = state.next_sq;
+      state.prev_copy_index = state.copy_index;
+      state.prev_until      = when + cancel_after_ns;
+      state.stnum           = (state.stnum == 32'hFFFF_FFFF) ? 1 : state.stnum + 1;
       state.t_event      = when;
       state.mono_event   = clock.mono_at(when);
       state.offset_event = clock.ptp_offset_ns;
@@ -1481,6 +1521,12 @@ package tbr_tb_model_pkg;
     // both LANs carry one sequence number for one frame
     function void check_shared_seq(string key, int seq, string what);
       if (seq < 0) return;
+      if (unique_seq) begin
+        if (seq_user.exists(seq) && seq_user[seq] != key) begin
+          fail($sformatf("%s: sequence %0d already used by %s", what, seq, seq_user[seq]));
+        end
+        seq_user[seq] = key;
+      end
       if (seq_of.exists(key)) begin
         check(seq_of[key] == seq, $sformatf(
               "%s: sequence %0d, the other LAN sent %0d", what, seq, seq_of[key]));
@@ -1545,7 +1591,6 @@ package tbr_tb_model_pkg;
       logic            [31:0] tal;
       logic            [31:0] want_tal;
       longint unsigned        step;
-      bytes_t                 want;
       real                    error_ns;
       real                    ideal;
       int                     seq;
@@ -1557,6 +1602,11 @@ package tbr_tb_model_pkg;
       longint                 low;
       longint                 high;
 
+      tx_pub_sent             entry;
+      bit                     old_state;
+      bit                     from_alt;
+      int                     mismatch;
+
       state = pubs[pub];
       port  = frame.port;
       pub_frames[port]++;
@@ -1564,29 +1614,70 @@ package tbr_tb_model_pkg;
       what = $sformatf("LAN %s publication %0d stNum %0d sqNum %0d", port == 0 ? "A" : "B", pub,
                        state.stnum, sq);
       check(state.lans[port], $sformatf("%s: LAN not in the mask", what));
-      check(get32(frame.data, state.off_stnum) == state.stnum, $sformatf(
-            "%s: stNum %0d sent", what, get32(frame.data, state.off_stnum)));
-      check(sq == state.next_sq[port], $sformatf("%s: sqNum %0d expected", what, state.next_sq[port]
-            ));
-      state.next_sq[port] = (sq == 32'hFFFF_FFFF) ? 1 : sq + 1;
-      copy                = state.copy_index[port];
-      state.copy_index[port]++;
 
-      // template bytes outside the patched fields
-      want = state.template_bytes;
-      for (int index = 0; index < 4; index++) begin
-        want[state.off_stnum+index] = frame.data[state.off_stnum+index];
-        want[state.off_sqnum+index] = frame.data[state.off_sqnum+index];
-        want[state.off_tal+index]   = frame.data[state.off_tal+index];
-      end
-      for (int index = 0; index < 8; index++)
-      want[state.off_t+index] = frame.data[state.off_t+index];
-      for (int index = 0; index < state.length && index < frame.data.size(); index++) begin
-        if (frame.data[index] !== want[index]) begin
-          fail($sformatf(
-               "%s: byte %0d is %02x, template %02x", what, index, frame.data[index], want[index]));
-          break;
+      // a frame launched before the cancel of the old state may carry it
+      old_state = get32(frame.data, state.off_stnum) != state.stnum && state.prev_stnum != 0
+          && get32(frame.data, state.off_stnum) == state.prev_stnum && frame.t_en < state.prev_until;
+      if (old_state) begin
+        what = $sformatf("LAN %s publication %0d old stNum %0d sqNum %0d", port == 0 ? "A" : "B",
+                         pub, state.prev_stnum, sq);
+        check(sq == state.prev_next_sq[port], $sformatf(
+              "%s: sqNum %0d expected", what, state.prev_next_sq[port]));
+        state.prev_next_sq[port] = (sq == 32'hFFFF_FFFF) ? 1 : sq + 1;
+        copy                     = state.prev_copy_index[port];
+        state.prev_copy_index[port]++;
+      end else begin
+        check(get32(frame.data, state.off_stnum) == state.stnum, $sformatf(
+              "%s: stNum %0d sent", what, get32(frame.data, state.off_stnum)));
+        if (state.resync[port] && sq >= state.next_sq[port]) begin
+          state.copy_index[port] += sq - state.next_sq[port];
+          state.next_sq[port] = sq;
         end
+        state.resync[port] = 0;
+        check(sq == state.next_sq[port], $sformatf(
+              "%s: sqNum %0d expected", what, state.next_sq[port]));
+        state.next_sq[port] = (sq == 32'hFFFF_FFFF) ? 1 : sq + 1;
+        copy                = state.copy_index[port];
+        state.copy_index[port]++;
+      end
+
+      // template bytes outside the patched fields, from one template whole
+      mismatch = first_difference(state.template_bytes, state, frame);
+      from_alt = 0;
+      if (mismatch >= 0 && state.alt_template.size() > 0) begin
+        if (first_difference(state.alt_template, state, frame) < 0) begin
+          from_alt = 1;
+          mismatch = -1;
+          state.alt_frames++;
+        end
+      end
+      if (mismatch >= 0) begin
+        fail($sformatf("%s: byte %0d is %02x, template %02x", what, mismatch,
+                       frame.data[mismatch], state.template_bytes[mismatch]));
+      end
+
+      if (log_pub) begin
+        entry           = new();
+        entry.pub       = pub;
+        entry.port      = port;
+        entry.stnum     = old_state ? state.prev_stnum : state.stnum;
+        entry.sqnum     = sq;
+        entry.copy      = copy;
+        entry.old_state = old_state;
+        entry.alt       = from_alt;
+        entry.t_en      = frame.t_en;
+        entry.t_sfd     = frame.t_sfd;
+        entry.t_end     = frame.t_end;
+        pub_log.push_back(entry);
+      end
+      if (old_state) begin
+        step     = state.interval(copy);
+        want_tal = 32'((longint'(state.tal_mult) * step + 999_999) / 1_000_000);
+        tal      = get32(frame.data, state.off_tal);
+        check(tal == want_tal, $sformatf("%s: TAL %0d, expected %0d", what, tal, want_tal));
+        seq = check_trailer(frame, state.length, 1, what);
+        check_shared_seq($sformatf("pub %0d st %0d sq %0d", pub, state.prev_stnum, sq), seq, what);
+        return;
       end
 
       // TAL of this copy from its interval to the next
@@ -1636,6 +1727,19 @@ package tbr_tb_model_pkg;
       end
     endfunction
 
+    // first byte outside the patched fields that differs from a template, or -1
+    function int first_difference(bytes_t template_bytes, pub_model state, gmii_tx_frame frame);
+      for (int index = 0; index < state.length && index < frame.data.size(); index++) begin
+        bit patched;
+        patched = (index >= state.off_stnum && index < state.off_stnum + 4)
+            || (index >= state.off_sqnum && index < state.off_sqnum + 4)
+            || (index >= state.off_tal && index < state.off_tal + 4)
+            || (index >= state.off_t && index < state.off_t + 8);
+        if (!patched && frame.data[index] !== template_bytes[index]) return index;
+      end
+      return -1;
+    endfunction
+
     function void check_host_frame(gmii_tx_frame frame);
       host_tx_expect item;
       string         what;
@@ -1655,6 +1759,16 @@ package tbr_tb_model_pkg;
         end
       end
       seq = check_trailer(frame, item.data.size(), !item.user[2], what);
+      if (unique_seq && seq >= 0) begin
+        if (last_host_seq[frame.port] >= 0) begin
+          int step;
+          step = (seq - last_host_seq[frame.port] + 65536) % 65536;
+          check(step > 0 && step < 32768, $sformatf(
+                "%s: sequence %0d after %0d of the previous host frame", what, seq,
+                last_host_seq[frame.port]));
+        end
+        last_host_seq[frame.port] = seq;
+      end
       if (item.seq >= 0) begin
         check(seq == item.seq, $sformatf("%s: sequence %0d, expected %0d", what, seq, item.seq));
       end

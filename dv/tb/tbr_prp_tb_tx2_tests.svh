@@ -1,0 +1,528 @@
+// =============================================================================
+// tbr_prp_tb_tx2_tests.svh : transmit tests under load, outage and full size
+// =============================================================================
+
+task automatic run_tx2_test(string name);
+  define_tx2_registers();
+  case (name)
+    "tx_express_load": test_tx_express_load();
+    "tx_full_size":    test_tx_full_size();
+    default:           run_fw_test(name);
+  endcase
+endtask
+
+// ===========================================================================
+// Registers used only here
+// ===========================================================================
+
+localparam logic [19:0] PUB_BLOCK_BASE = 20'h5_1000;
+localparam int PUB_BLOCK_STEP = 'h80;
+localparam int LEAD_NS = 58;
+localparam real PREAMBLE_NS = 56.0;
+localparam real GAP_NS = 96.0;
+
+function automatic void define_tx2_registers();
+  if (!reg_map.exists("PUB.ENABLED_LO")) reg_map["PUB.ENABLED_LO"] = 'h5_0020;
+  if (!reg_map.exists("PUB.ACTIVE_LO")) reg_map["PUB.ACTIVE_LO"] = 'h5_0028;
+  if (!reg_map.exists("TX.IRQ_ENABLE")) reg_map["TX.IRQ_ENABLE"] = 'h6_0014;
+  if (!reg_map.exists("TX.CANCELS")) reg_map["TX.CANCELS"] = 'h6_0060;
+  if (!reg_map.exists("TX.DISPATCH_DROPS")) reg_map["TX.DISPATCH_DROPS"] = 'h6_0064;
+  if (!reg_map.exists("TX.TS_A_SEC_HI")) reg_map["TX.TS_A_SEC_HI"] = 'h6_008C;
+  if (!reg_map.exists("TX.TS_B_SEC_HI")) reg_map["TX.TS_B_SEC_HI"] = 'h6_009C;
+endfunction
+
+// ===========================================================================
+// Time conversions
+// ===========================================================================
+
+// simulation time at which monotonic time reaches a value
+function automatic realtime mono_sim(longint unsigned mono_ns);
+  return model.clock.epoch + real'(mono_ns) / model.clock.ns_per_cycle * CORE_PERIOD_NS;
+endfunction
+
+// ===========================================================================
+// Publication state through the snapshot block
+// ===========================================================================
+
+longint event_of[string];
+
+function automatic string state_key(int pub, int unsigned stnum);
+  return $sformatf("%0d/%0d", pub, stnum);
+endfunction
+
+// reads stNum and E of a publication and keeps E for its state
+task automatic pub_event_time(int pub, output longint unsigned event_ns,
+                              output int unsigned stnum);
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  axil_read(PUB_BLOCK_BASE + PUB_BLOCK_STEP * pub, value);
+  stnum = value;
+  axil_read(PUB_BLOCK_BASE + PUB_BLOCK_STEP * pub + 'h28, low);
+  axil_read(PUB_BLOCK_BASE + PUB_BLOCK_STEP * pub + 'h2C, high);
+  event_ns = {high[15:0], low};
+  event_of[state_key(pub, stnum)] = event_ns;
+endtask
+
+// due time of copy j of a logged frame, from the event time of its state
+function automatic longint unsigned due_of(tx_pub_sent entry);
+  string key;
+  key = state_key(entry.pub, entry.stnum);
+  if (!event_of.exists(key)) return 0;
+  return event_of[key] + LEAD_NS + tx_check.pubs[entry.pub].offset_of(entry.copy);
+endfunction
+
+// A trip edge at the pin; the state's event time is read back afterwards.
+task automatic trip_event(int trip_input, int pub, real width_ns = 50.0);
+  longint unsigned event_ns;
+  int unsigned     stnum;
+  trip_pulse(trip_input, width_ns);
+  pub_event_time(pub, event_ns, stnum);
+  check(stnum == tx_check.pubs[pub].stnum, $sformatf(
+        "publication %0d stNum %0d after a trip, model %0d", pub, stnum, tx_check.pubs[pub].stnum));
+endtask
+
+// An event raised from software. The model takes the new state before the
+// write, and narrows the window for frames of the old state to the cancel
+// once the event time has been read back.
+task automatic soft_event(int pub);
+  pub_model        state;
+  longint unsigned event_ns;
+  int unsigned     stnum;
+  state = tx_check.pubs[pub];
+  tx_check.new_state(pub, $realtime, 1.0e6);
+  state.t_known = 0;
+  state.timed   = 0;
+  reg_write("PUB.EVENT", pub);
+  pub_event_time(pub, event_ns, stnum);
+  check(stnum == state.stnum, $sformatf(
+        "publication %0d stNum %0d after EVENT, model %0d", pub, stnum, state.stnum));
+  state.prev_until = mono_sim(event_ns) + 2.0 * CORE_PERIOD_NS + 1.0;
+  state.mono_event = real'(event_ns) - 0.5;
+  state.t_event    = mono_sim(event_ns);
+  state.t_known    = 1;
+  foreach (tx_check.pub_log[index]) begin
+    tx_pub_sent entry;
+    entry = tx_check.pub_log[index];
+    if (entry.pub == pub && entry.old_state && entry.stnum == state.prev_stnum) begin
+      check(entry.t_en < state.prev_until, $sformatf(
+            "publication %0d: stNum %0d sent after the cancel of its state", pub, entry.stnum));
+    end
+  end
+endtask
+
+// ===========================================================================
+// Templates made from one case
+// ===========================================================================
+
+// tpl_small with its own destination, source and APPID, so that every
+// publication can be told apart on the wire
+function automatic bytes_t numbered_template(int pub);
+  bytes_t data;
+  data     = cases_tx.get("tpl_small");
+  data[5]  = 8'(pub);
+  data[11] = 8'(pub);
+  data[15] = 8'(pub);
+  return data;
+endfunction
+
+task automatic pub_load(int pub, bytes_t data, string offsets_from, logic [1:0] lans,
+                        longint unsigned t_min, longint unsigned t_max, int tal_mult,
+                        int trip_input, bit bound);
+  logic     [31:0] status;
+  pub_model        state;
+  do reg_read("TX.TPL_STATUS", status); while (status[0]);
+  for (int word = 0; word < (data.size() + 3) / 4; word++) begin
+    logic [31:0] value;
+    value = '0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (4 * word + lane < data.size()) value[8*lane+:8] = data[4*word+lane];
+    end
+    axil_write(reg_address("TX.TPL_STAGE") + 4 * word, value);
+  end
+  reg_write("TX.TPL_COMMIT", pub);
+  do reg_read("TX.TPL_STATUS", status); while (status[0]);
+
+  state                = tx_check.pubs[pub];
+  state.template_bytes = data;
+  state.length         = data.size();
+  state.off_stnum      = cases_tx.get_meta(offsets_from, "off_stnum");
+  state.off_sqnum      = cases_tx.get_meta(offsets_from, "off_sqnum");
+  state.off_tal        = cases_tx.get_meta(offsets_from, "off_tal");
+  state.off_t          = cases_tx.get_meta(offsets_from, "off_t");
+  state.lans           = lans;
+  state.t_min          = t_min;
+  state.t_max          = t_max;
+  state.tal_mult       = tal_mult;
+  state.trip_input     = trip_input;
+  state.bound          = bound;
+
+  reg_write("PUB.STG_LANS", lans);
+  reg_write("PUB.STG_T_MIN_LO", t_min[31:0]);
+  reg_write("PUB.STG_T_MIN_HI", t_min[35:32]);
+  reg_write("PUB.STG_T_MAX_LO", t_max[31:0]);
+  reg_write("PUB.STG_T_MAX_HI", t_max[35:32]);
+  reg_write("PUB.STG_TAL_MULT", tal_mult);
+  reg_write("PUB.STG_OFF_A", {7'h0, 9'(state.off_sqnum), 7'h0, 9'(state.off_stnum)});
+  reg_write("PUB.STG_OFF_B", {7'h0, 9'(state.off_t), 7'h0, 9'(state.off_tal)});
+  reg_write("PUB.STG_LENGTH", state.length);
+  reg_write("PUB.STG_TRIP", {23'h0, bound, 5'h0, 3'(trip_input)});
+  reg_write("PUB.COMMIT", pub);
+  reg_write("PUB.ENABLE", pub);
+  state.enabled = 1;
+endtask
+
+// ===========================================================================
+// Host load
+// ===========================================================================
+
+// LANs on which queued host frames are expected; a test clears a bit while
+// that LAN is down
+logic [1:0] host_expect_lans = 2'b11;
+bit         host_load_on;
+int         host_load_frames;
+int         host_load_ordinal;
+
+task automatic host_send_expect(bytes_t data, logic [1:0] lans, logic [1:0] expect_lans,
+                                bit stamp = 0, logic [7:0] tag = 0);
+  host_tx_expect        item;
+  logic          [11:0] user;
+  user      = {tag, stamp, 1'b0, lans};
+  item      = new();
+  item.id   = host_tx_ordinal++;
+  item.data = data;
+  item.user = user;
+  item.seq  = -1;
+  if (expect_lans[0]) tx_check.host_queue_a.push_back(item);
+  if (expect_lans[1]) tx_check.host_queue_b.push_back(item);
+  void'(host_source.queue_frame(data, user));
+endtask
+
+// keeps the host stream busy with frames of 60 to 1,518 bytes for both LANs
+task automatic host_load(int size_low = 60, int size_high = 1518);
+  host_source.gap_percent = 0;
+  host_load_on            = 1;
+  fork
+    begin
+      while (host_load_on) begin
+        if (host_source.pending.size() < 3) begin
+          int size;
+          size = rng.range(size_low, size_high);
+          host_send_expect(ethernet(HOST_MAC, node_mac(600 + host_load_ordinal % 64), 16'h88B5,
+                                    size - 14, 8'(host_load_ordinal)), 2'b11, host_expect_lans);
+          host_load_ordinal++;
+          host_load_frames++;
+        end
+        @(posedge core_clk);
+      end
+    end
+  join_none
+endtask
+
+task automatic host_load_stop();
+  host_load_on = 0;
+  @(posedge core_clk);
+endtask
+
+// the burst on a LAN that holds the wire at a moment, with its gap after it
+function automatic gmii_tx_frame burst_at(int port, realtime when, realtime except_sfd);
+  gmii_tx_frame found;
+  found = null;
+  foreach (tx_monitor[port].frames[index]) begin
+    gmii_tx_frame frame;
+    frame = tx_monitor[port].frames[index];
+    if (frame.t_sfd == except_sfd) continue;
+    if (frame.t_en <= when && frame.t_end + GAP_NS > when) found = frame;
+  end
+  return found;
+endfunction
+
+// ===========================================================================
+// Express copies under saturating host traffic
+// ===========================================================================
+
+task automatic test_tx_express_load();
+  real             lead_min;
+  real             lead_max;
+  real             lead_mean;
+  real             worst_added;
+  real             worst_error;
+  real             least_margin;
+  realtime         load_start;
+  realtime         base;
+  longint          offset    [3];
+  int              checked;
+  int              seen      [3][2];
+  int unsigned     load_state[3];
+
+  tx_check.log_pub        = 1;
+  tx_check.unique_seq     = 1;
+  tx_check.max_copy_index = 0;
+  lans_up();
+  pub_setup(0, "tpl_small", 2'b11, 64'd4_000, 64'd256_000, 2, 0);
+  pub_setup(1, "tpl_medium", 2'b11, 64'd4_000, 64'd256_000, 2, 1);
+  pub_setup(2, "tpl_tagged", 2'b11, 64'd4_000, 64'd256_000, 3, 2, 0);
+
+  // the same copies at idle: lead from due time to SFD
+  for (int pub = 0; pub < 3; pub++) begin
+    if (pub < 2) trip_event(pub, pub);
+    else soft_event(pub);
+    wait_ns(30_000.0);
+    reg_write("PUB.DISABLE", pub);
+    wait_ns(2_000.0);
+    reg_write("PUB.ENABLE", pub);
+  end
+  lead_min = 1.0e9;
+  lead_max = -1.0e9;
+  checked  = 0;
+  foreach (tx_check.pub_log[index]) begin
+    tx_pub_sent entry;
+    real        lead;
+    entry = tx_check.pub_log[index];
+    lead  = entry.t_sfd - mono_sim(due_of(entry));
+    if (lead < lead_min) lead_min = lead;
+    if (lead > lead_max) lead_max = lead;
+    checked++;
+  end
+  check(checked == 3 * 4 * 2, $sformatf("%0d idle copies seen, 24 expected", checked));
+  lead_mean = (lead_min + lead_max) / 2.0;
+  $display("MEASURE express_idle_lead_ns %0.1f to %0.1f ns", lead_min, lead_max);
+  tx_check.pub_log.delete();
+
+  // event instants whose copies never come within 16 us of another's
+  offset[0] = 0;
+  for (int pub = 1; pub < 3; pub++) begin
+    bit clash;
+    do begin
+      offset[pub] = longint'(rng.range(20, 250)) * 1000;
+      clash       = 0;
+      for (int other = 0; other < pub; other++) begin
+        for (int copy = 0; copy < 24; copy++) begin
+          for (int mine = 0; mine < 24; mine++) begin
+            longint distance;
+            distance = offset[pub] + longint'(tx_check.pubs[pub].offset_of(mine))
+                - offset[other] - longint'(tx_check.pubs[other].offset_of(copy));
+            if (distance < 16_000 && distance > -16_000) clash = 1;
+          end
+        end
+      end
+    end while (clash);
+  end
+
+  // saturate both LANs, then start each state at its instant
+  host_load();
+  load_start = $realtime;
+  wait_ns(20_000.0);
+  base = $realtime;
+  for (int step = 0; step < 3; step++) begin
+    int pub;
+    pub = 0;
+    for (int candidate = 0; candidate < 3; candidate++) begin
+      int rank;
+      rank = 0;
+      for (int other = 0; other < 3; other++) if (offset[other] < offset[candidate]) rank++;
+      if (rank == step) pub = candidate;
+    end
+    wait_ns(base + real'(offset[pub]) + rng.uniform() * 8.0 - $realtime);
+    if (pub < 2) trip_event(pub, pub);
+    else soft_event(pub);
+    load_state[pub] = tx_check.pubs[pub].stnum;
+  end
+  wait_ns(base + real'(offset[0] > offset[1] ? (offset[0] > offset[2] ? offset[0] : offset[2]) :
+                        (offset[1] > offset[2] ? offset[1] : offset[2]))
+          + 3_836_000.0 + 20_000.0 - $realtime);
+  host_load_stop();
+  wait_tx_idle();
+
+  // each copy against the same copy at idle
+  worst_added  = 0.0;
+  worst_error  = 0.0;
+  least_margin = 1.0e9;
+  checked      = 0;
+  seen         = '{default: 0};
+  foreach (tx_check.pub_log[index]) begin
+    tx_pub_sent   entry;
+    gmii_tx_frame flight;
+    realtime      due_sim;
+    realtime      idle_en;
+    real          remaining;
+    real          added;
+    real          bound;
+    entry = tx_check.pub_log[index];
+    if (entry.old_state || entry.stnum != load_state[entry.pub] || entry.copy > 20) continue;
+    due_sim   = mono_sim(due_of(entry));
+    idle_en   = due_sim + lead_min - PREAMBLE_NS;
+    flight    = burst_at(entry.port, idle_en, entry.t_sfd);
+    remaining = (flight == null) ? 0.0 : flight.t_end - idle_en;
+    if (remaining < 0.0) remaining = 0.0;
+    added = entry.t_sfd - (due_sim + lead_mean);
+    bound = remaining + GAP_NS + (lead_max - lead_mean) + 1.0;
+    checked++;
+    seen[entry.pub][entry.port]++;
+    if (added > worst_added) worst_added = added;
+    if (bound - added < least_margin) least_margin = bound - added;
+    if (entry.copy >= 1 && (added < 0 ? -added : added) > worst_error) begin
+      worst_error = added < 0 ? -added : added;
+    end
+    check(added <= bound && added >= -(lead_mean - lead_min) - 1.0, $sformatf(
+          "LAN %0d publication %0d copy %0d: added delay %0.1f ns, bound %0.1f ns (%0.1f ns left of the frame in flight)",
+          entry.port, entry.pub, entry.copy, added, bound, remaining));
+  end
+  for (int pub = 0; pub < 3; pub++) begin
+    for (int port = 0; port < 2; port++) begin
+      check(seen[pub][port] == 21, $sformatf(
+            "publication %0d LAN %0d: %0d of copies 0 to 20 seen under load", pub, port,
+            seen[pub][port]));
+    end
+  end
+  $display("MEASURE express_added_delay_ns %0.1f ns over %0d copies (bound: frame in flight + gap)",
+           worst_added, checked);
+  $display("MEASURE express_bound_margin_ns %0.1f ns", least_margin);
+  $display("MEASURE copy_error_under_load_ns %0.1f ns (copies 1 to 20)", worst_error);
+  $display("MEASURE host_frames_under_load %0d", host_load_frames);
+  reg_expect("TX.HOST_FRAMES", host_load_frames);
+  reg_expect("TX.HOST_ERRORS", 0);
+  reg_expect("TX.UNDERRUNS_A", 0);
+  reg_expect("TX.UNDERRUNS_B", 0);
+endtask
+
+// ===========================================================================
+// All 64 publications at once
+// ===========================================================================
+
+task automatic test_tx_full_size();
+  longint unsigned t_min_of[4] = '{4_000, 6_000, 10_000, 25_000};
+  longint unsigned t_max_of[4] = '{100_000, 160_000, 256_000, 400_000};
+  realtime         t_stop;
+  int              ties;
+  int              same_cycle;
+  int              ordered;
+  real             worst_delay;
+  tx_pub_sent      last      [2];
+  int              count     [64][2];
+  int              last_copy [64][2];
+
+  tx_check.log_pub        = 1;
+  tx_check.unique_seq     = 1;
+  tx_check.max_copy_index = 0;
+  tx_check.trip_limit_ns  = 1.0e9;
+  lans_up();
+
+  // eight groups of eight; seven of each group follow its trip input, the
+  // eighth is raised from software. Within a group t_min falls by the event
+  // spacing of one core cycle, so copies 1 of a group fall due together.
+  for (int pub = 0; pub < 64; pub++) begin
+    int              group;
+    int              member;
+    longint unsigned t_min;
+    logic      [1:0] lans;
+    group  = pub / 8;
+    member = pub % 8;
+    t_min  = t_min_of[group % 4] - longint'($floor(real'(member) * CORE_PERIOD_NS));
+    lans   = (pub % 11 == 5) ? 2'b01 : ((pub % 13 == 6) ? 2'b10 : 2'b11);
+    pub_load(pub, numbered_template(pub), "tpl_small", lans, t_min, t_max_of[(group + member) % 4],
+             1 + member % 3, group, member != 7);
+  end
+  reg_expect("PUB.ENABLED_LO", 32'hFFFF_FFFF);
+
+  // trips of every group, and the software events, at random instants
+  fork
+    begin
+      for (int group = 0; group < 8; group++) begin
+        wait_ns(real'(rng.range(300, 6_000)) + rng.uniform() * 8.0);
+        trip_pulse(group, 40.0);
+      end
+    end
+    begin
+      for (int group = 0; group < 8; group++) begin
+        wait_ns(real'(rng.range(2_000, 9_000)));
+        soft_event(8 * group + 7);
+      end
+    end
+  join
+  wait_ns(1_000.0);
+  for (int pub = 0; pub < 64; pub++) begin
+    longint unsigned event_ns;
+    int unsigned     stnum;
+    if (pub % 8 != 7) begin
+      pub_event_time(pub, event_ns, stnum);
+      check(stnum == 1, $sformatf("publication %0d stNum %0d after its trip", pub, stnum));
+    end
+  end
+  wait_ns(1_200_000.0);
+  t_stop = $realtime;
+  for (int pub = 0; pub < 64; pub++) reg_write("PUB.DISABLE", pub);
+  wait_ns(30_000.0);
+
+  // per LAN, the copies leave earliest due first, ties to the lower index
+  ties        = 0;
+  same_cycle  = 0;
+  ordered     = 0;
+  worst_delay = 0.0;
+  count       = '{default: 0};
+  last_copy   = '{default: -1};
+  last        = '{null, null};
+  foreach (tx_check.pub_log[index]) begin
+    tx_pub_sent      entry;
+    longint unsigned due;
+    real             delay;
+    entry = tx_check.pub_log[index];
+    due   = due_of(entry);
+    check(due != 0, $sformatf("publication %0d: no event time for stNum %0d", entry.pub,
+                              entry.stnum));
+    delay = entry.t_sfd - mono_sim(due);
+    if (delay > worst_delay) worst_delay = delay;
+    check(delay >= 72.0, $sformatf(
+          "LAN %0d publication %0d copy %0d: SFD %0.1f ns after its due time, early", entry.port,
+          entry.pub, entry.copy, delay));
+    count[entry.pub][entry.port]++;
+    check(entry.copy == last_copy[entry.pub][entry.port] + 1, $sformatf(
+          "LAN %0d publication %0d: copy %0d after copy %0d", entry.port, entry.pub, entry.copy,
+          last_copy[entry.pub][entry.port]));
+    last_copy[entry.pub][entry.port] = entry.copy;
+    if (last[entry.port] != null) begin
+      tx_pub_sent      previous;
+      longint unsigned due_before;
+      previous     = last[entry.port];
+      due_before = due_of(previous);
+      if (due_before == due) ties++;
+      if ($ceil(real'(due_before) / model.clock.ns_per_cycle)
+          == $ceil(real'(due) / model.clock.ns_per_cycle)) begin
+        same_cycle++;
+      end
+      check(due_before < due || (due_before == due && previous.pub < entry.pub), $sformatf(
+            "LAN %0d: publication %0d copy %0d (due %0d) after publication %0d copy %0d (due %0d)",
+            entry.port, entry.pub, entry.copy, due, previous.pub, previous.copy, due_before));
+      ordered++;
+    end
+    last[entry.port] = entry;
+  end
+
+  // every copy due well before the stop was sent on each LAN of its mask
+  for (int pub = 0; pub < 64; pub++) begin
+    pub_model state;
+    int       due_count;
+    state     = tx_check.pubs[pub];
+    due_count = 0;
+    while (mono_sim(event_of[state_key(pub, 1)] + LEAD_NS + state.offset_of(due_count))
+           < t_stop - 100_000.0) begin
+      due_count++;
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (state.lans[port]) begin
+        check(count[pub][port] >= due_count, $sformatf(
+              "publication %0d LAN %0d: %0d copies sent, %0d were due", pub, port,
+              count[pub][port], due_count));
+      end else begin
+        check(count[pub][port] == 0, $sformatf(
+              "publication %0d sent on LAN %0d outside its mask", pub, port));
+      end
+    end
+  end
+  check(same_cycle > 0, "no two successive copies fell due in the same cycle");
+  $display("MEASURE full_size_copies %0d (%0d successive pairs due in one cycle, %0d equal due times)",
+           tx_check.pub_log.size(), same_cycle, ties);
+  $display("MEASURE full_size_worst_delay_ns %0.1f ns from due time to SFD", worst_delay);
+  reg_expect("TX.UNDERRUNS_A", 0);
+  reg_expect("TX.UNDERRUNS_B", 0);
+endtask
