@@ -31,16 +31,19 @@ module tbr_prp_tb;
   real  gmii_ppm  [4];
   real  gmii_phase[4];
   real  gmii_half [4];
+  bit   gmii_hold [4];  // a held clock keeps its level
 
   task automatic run_clock(int index);
     #(gmii_phase[index]);
     forever begin
-      case (index)
-        RX_A:    rx_clk_a = ~rx_clk_a;
-        RX_B:    rx_clk_b = ~rx_clk_b;
-        TX_A:    tx_clk_a = ~tx_clk_a;
-        default: tx_clk_b = ~tx_clk_b;
-      endcase
+      if (!gmii_hold[index]) begin
+        case (index)
+          RX_A:    rx_clk_a = ~rx_clk_a;
+          RX_B:    rx_clk_b = ~rx_clk_b;
+          TX_A:    tx_clk_a = ~tx_clk_a;
+          default: tx_clk_b = ~tx_clk_b;
+        endcase
+      end
       #(gmii_half[index]);
     end
   endtask

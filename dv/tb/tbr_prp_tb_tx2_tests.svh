@@ -7,6 +7,9 @@ task automatic run_tx2_test(string name);
   case (name)
     "tx_express_load": test_tx_express_load();
     "tx_full_size":    test_tx_full_size();
+    "tx_outage":       test_tx_outage();
+    "tx_tpl_rewrite":  test_tx_tpl_rewrite();
+    "tx_lan_disable":  test_tx_lan_disable();
     default:           run_fw_test(name);
   endcase
 endtask
@@ -248,8 +251,8 @@ task automatic test_tx_express_load();
   real             worst_added;
   real             worst_error;
   real             least_margin;
-  realtime         load_start;
   realtime         base;
+  realtime         window_start[63];
   longint          offset    [3];
   int              checked;
   int              seen      [3][2];
@@ -291,12 +294,13 @@ task automatic test_tx_express_load();
 
   // event instants whose copies never come within 16 us of another's
   offset[0] = 0;
-  for (int pub = 1; pub < 3; pub++) begin
+  for (int attempt = 0; attempt < 100_000; attempt++) begin
     bit clash;
-    do begin
-      offset[pub] = longint'(rng.range(20, 250)) * 1000;
-      clash       = 0;
-      for (int other = 0; other < pub; other++) begin
+    offset[1] = longint'(rng.range(20, 250)) * 1000;
+    offset[2] = longint'(rng.range(20, 250)) * 1000;
+    clash     = 0;
+    for (int pub = 1; pub < 3 && !clash; pub++) begin
+      for (int other = 0; other < pub && !clash; other++) begin
         for (int copy = 0; copy < 24; copy++) begin
           for (int mine = 0; mine < 24; mine++) begin
             longint distance;
@@ -306,32 +310,56 @@ task automatic test_tx_express_load();
           end
         end
       end
-    end while (clash);
+    end
+    if (!clash) break;
+    check(attempt < 99_999, "no event instants without clashing copies found");
   end
 
-  // saturate both LANs, then start each state at its instant
-  host_load();
-  load_start = $realtime;
-  wait_ns(20_000.0);
-  base = $realtime;
-  for (int step = 0; step < 3; step++) begin
-    int pub;
-    pub = 0;
-    for (int candidate = 0; candidate < 3; candidate++) begin
-      int rank;
-      rank = 0;
-      for (int other = 0; other < 3; other++) if (offset[other] < offset[candidate]) rank++;
-      if (rank == step) pub = candidate;
+  // Both LANs are saturated from 20 us before each copy is due to 10 us
+  // after it; the host stream rests in between to keep the run short.
+  base = $realtime + 30_000.0;
+  foreach (window_start[index]) window_start[index] = 0.0;
+  for (int pub = 0; pub < 3; pub++) begin
+    for (int copy = 0; copy <= 20; copy++) begin
+      window_start[pub*21+copy] = base + real'(offset[pub])
+          + real'(tx_check.pubs[pub].offset_of(copy)) - 20_000.0;
     end
-    wait_ns(base + real'(offset[pub]) + rng.uniform() * 8.0 - $realtime);
-    if (pub < 2) trip_event(pub, pub);
-    else soft_event(pub);
-    load_state[pub] = tx_check.pubs[pub].stnum;
   end
-  wait_ns(base + real'(offset[0] > offset[1] ? (offset[0] > offset[2] ? offset[0] : offset[2]) :
-                        (offset[1] > offset[2] ? offset[1] : offset[2]))
-          + 3_836_000.0 + 20_000.0 - $realtime);
-  host_load_stop();
+  window_start.sort();
+  fork
+    begin
+      realtime window_end;
+      window_end = 0.0;
+      foreach (window_start[index]) begin
+        if (window_start[index] > window_end) begin
+          if (host_load_on) host_load_stop();
+          wait_ns(window_start[index] - $realtime);
+          host_load();
+        end
+        window_end = window_start[index] + 30_000.0;
+        if (index == window_start.size() - 1 || window_start[index+1] > window_end) begin
+          wait_ns(window_end - $realtime);
+        end
+      end
+      host_load_stop();
+    end
+    begin
+      for (int step = 0; step < 3; step++) begin
+        int pub;
+        pub = 0;
+        for (int candidate = 0; candidate < 3; candidate++) begin
+          int rank;
+          rank = 0;
+          for (int other = 0; other < 3; other++) if (offset[other] < offset[candidate]) rank++;
+          if (rank == step) pub = candidate;
+        end
+        wait_ns(base + real'(offset[pub]) + rng.uniform() * 8.0 - $realtime);
+        if (pub < 2) trip_event(pub, pub);
+        else soft_event(pub);
+        load_state[pub] = tx_check.pubs[pub].stnum;
+      end
+    end
+  join
   wait_tx_idle();
 
   // each copy against the same copy at idle
@@ -525,4 +553,378 @@ task automatic test_tx_full_size();
   $display("MEASURE full_size_worst_delay_ns %0.1f ns from due time to SFD", worst_delay);
   reg_expect("TX.UNDERRUNS_A", 0);
   reg_expect("TX.UNDERRUNS_B", 0);
+endtask
+
+// ===========================================================================
+// Helpers of the outage tests
+// ===========================================================================
+
+// polls LAN_STATUS until the masked bits read as wanted
+task automatic wait_lan_status(logic [31:0] mask, logic [31:0] want, real timeout_ns,
+                               string what);
+  logic    [31:0] status;
+  realtime        limit;
+  limit = $realtime + timeout_ns;
+  do begin
+    reg_read("TX.LAN_STATUS", status);
+    if ($realtime > limit) begin
+      fail($sformatf("%s: LAN_STATUS %08x after %0.0f ns", what, status, timeout_ns));
+      break;
+    end
+  end while ((status & mask) != want);
+endtask
+
+// waits until the host stream has taken every queued frame
+task automatic host_stream_drain(real timeout_ns = 200_000.0);
+  realtime limit;
+  limit = $realtime + timeout_ns;
+  while (host_source.pending.size() > 0 || (host_source.current != null
+                                            && !host_source.current.done)) begin
+    @(posedge core_clk);
+    if ($realtime > limit) begin
+      fail("host stream not drained");
+      break;
+    end
+  end
+endtask
+
+task automatic wait_lan_idle(int port, real timeout_ns = 100_000.0);
+  realtime limit;
+  limit = $realtime + timeout_ns;
+  while ((port == 0 ? tx_a_if.tx_en : tx_b_if.tx_en) !== 1'b0) begin
+    @(posedge core_clk);
+    if ($realtime > limit) begin
+      fail($sformatf("LAN %0d never went idle", port));
+      break;
+    end
+  end
+endtask
+
+// A LAN goes down: what it had queued is never sent, and until it is up
+// again host frames are expected on the other LAN only.
+function automatic void lan_lost(int port);
+  if (port == 0) tx_check.host_queue_a.delete();
+  else tx_check.host_queue_b.delete();
+  host_expect_lans[port] = 1'b0;
+  foreach (tx_check.pubs[pub]) tx_check.pubs[pub].resync[port] = 1;
+endfunction
+
+// the first moment from now on at which no copy of the given publications
+// is due within 4 us, so that a trip finds the LANs idle
+function automatic realtime quiet_moment(int first_pub, int last_pub);
+  realtime candidate;
+  bit      busy;
+  candidate = $realtime;
+  do begin
+    busy = 0;
+    for (int pub = first_pub; pub <= last_pub; pub++) begin
+      string key;
+      key = state_key(pub, tx_check.pubs[pub].stnum);
+      if (!event_of.exists(key)) continue;
+      for (int copy = 0; copy < 400; copy++) begin
+        realtime due;
+        due = mono_sim(event_of[key] + LEAD_NS + tx_check.pubs[pub].offset_of(copy));
+        if (due > candidate + 4_000.0) break;
+        if (due > candidate - 4_000.0) busy = 1;
+      end
+    end
+    if (busy) candidate += 1_000.0;
+  end while (busy);
+  return candidate;
+endfunction
+
+// waits until every host frame expected on a LAN has left and the LAN is idle
+task automatic wait_host_sent(int port);
+  realtime limit;
+  limit = $realtime + 200_000.0;
+  while ((port == 0 ? tx_check.host_queue_a.size() : tx_check.host_queue_b.size()) > 0) begin
+    @(posedge core_clk);
+    if ($realtime > limit) begin
+      fail($sformatf("host frames of LAN %0d never sent", port));
+      break;
+    end
+  end
+  wait_lan_idle(port);
+endtask
+
+function automatic int frames_after(int port, realtime when);
+  int total;
+  total = 0;
+  foreach (tx_monitor[port].frames[index]) begin
+    if (tx_monitor[port].frames[index].t_en > when && !tx_monitor[port].frames[index].fragment) begin
+      total++;
+    end
+  end
+  return total;
+endfunction
+
+// ===========================================================================
+// LAN A's transmit clock stops in mid-frame and comes back
+// ===========================================================================
+
+task automatic test_tx_outage();
+  logic    [31:0] status;
+  realtime        t_stop;
+  realtime        t_back;
+  int             trips_before;
+
+  tx_check.log_pub        = 1;
+  tx_check.unique_seq     = 1;
+  tx_check.max_copy_index = 0;
+  lans_up();
+  pub_setup(0, "tpl_small", 2'b11, 64'd20_000, 64'd100_000, 2, 0);
+  pub_setup(1, "tpl_medium", 2'b11, 64'd10_000, 64'd50_000, 2, 1, 0);
+  trip_event(0, 0);
+  soft_event(1);
+
+  // long host frames on both LANs; the clock stops in the middle of one
+  host_load(1000, 1518);
+  wait_ns(40_000.0);
+  host_load_stop();
+  wait_tx_start(0);
+  while (!(tx_a_if.tx_en === 1'b1 && tx_monitor[0].frames.size() > 0
+           && $realtime - tx_monitor[0].frames[$].t_end > 2_000.0)) begin
+    @(posedge core_clk);
+  end
+  tx_check.allow_cut(0);
+  gmii_hold[TX_A] = 1;
+  t_stop          = $realtime;
+
+  // an event before the stop is noticed still leaves on LAN B
+  wait_ns(300.0);
+  soft_event(1);
+
+  // the LAN is taken down about 1 us after the stop
+  wait_lan_status(32'h0000_0101, 32'h0, 3_000.0, "LAN A after its clock stopped");
+  check($realtime - t_stop > 900.0, $sformatf(
+        "LAN A taken down %0.0f ns after its clock stopped, 1 us expected", $realtime - t_stop));
+  lan_lost(0);
+  reg_expect("TX.IRQ_STATUS", 32'h10, 32'h30);
+  host_stream_drain();
+
+  // a trip reaches LAN B alone, with LAN B idle
+  do begin
+    wait_host_sent(1);
+    wait_ns(quiet_moment(0, 1) - $realtime + rng.uniform() * 8.0);
+  end while (tx_b_if.tx_en !== 1'b0 || $realtime - tx_monitor[1].frames[$].t_end < GAP_NS);
+  trips_before = tx_check.first_copies;
+  trip_event(0, 0);
+  wait_ns(2_000.0);
+  check(tx_check.first_copies == trips_before + 1, "trip during the outage not seen on LAN B alone");
+  $display("MEASURE outage_trip_to_sfd_ns %0.1f ns (target 400)", tx_check.worst_trip_ns);
+
+  // host frames and copies keep leaving on LAN B
+  host_load(60, 1518);
+  wait_ns(60_000.0);
+  host_load_stop();
+  host_stream_drain();
+  wait_lan_idle(1);
+
+  // the clock returns: the cut burst ends, and LAN A comes back up
+  gmii_hold[TX_A] = 0;
+  t_back          = $realtime;
+  wait_lan_status(32'h0000_0101, 32'h0000_0101, 5_000.0, "LAN A after its clock returned");
+  check(tx_check.cuts[0] == 1, $sformatf("%0d cut bursts on LAN A, 1 expected", tx_check.cuts[0]));
+  host_expect_lans = 2'b11;
+  host_load(60, 1518);
+  wait_ns(120_000.0);
+  host_load_stop();
+  wait_tx_idle();
+  reg_write("PUB.DISABLE", 0);
+  reg_write("PUB.DISABLE", 1);
+  wait_ns(20_000.0);
+
+  // LAN A sends whole frames again and is in step with LAN B
+  check(frames_after(0, t_back) > 10, $sformatf(
+        "%0d frames on LAN A after its clock returned", frames_after(0, t_back)));
+  for (int pub = 0; pub < 2; pub++) begin
+    check(tx_check.pubs[pub].next_sq[0] == tx_check.pubs[pub].next_sq[1], $sformatf(
+          "publication %0d: next sqNum %0d on LAN A, %0d on LAN B", pub,
+          tx_check.pubs[pub].next_sq[0], tx_check.pubs[pub].next_sq[1]));
+    check(!tx_check.pubs[pub].resync[0], $sformatf(
+          "publication %0d sent no copy on LAN A after its return", pub));
+  end
+  reg_expect("TX.UNDERRUNS_B", 0);
+  reg_expect("TX.HOST_FRAMES", host_load_frames);
+  reg_expect("TX.HOST_DISCARDS", 0);
+endtask
+
+// ===========================================================================
+// A trip while firmware rewrites the publication's template
+// ===========================================================================
+
+function automatic bytes_t template_variant(bytes_t data, int variant);
+  bytes_t changed;
+  changed = data;
+  // control block name and the last dataset members
+  changed[26]                = 8'h41 + 8'(variant % 26);
+  changed[changed.size()-1]  = 8'(variant & 1);
+  changed[changed.size()-4]  = 8'((variant >> 1) & 1);
+  changed[changed.size()-7]  = 8'((variant >> 2) & 1);
+  return changed;
+endfunction
+
+task automatic test_tx_tpl_rewrite();
+  pub_model        state;
+  bytes_t          next;
+  logic     [31:0] status;
+  int              old_frames;
+  int              new_frames;
+  int              during_copy;
+
+  tx_check.log_pub = 1;
+  lans_up();
+  pub_setup(0, "tpl_small", 2'b11, 64'd1_000_000, 64'd8_000_000, 2, 0);
+  state       = tx_check.pubs[0];
+  old_frames  = 0;
+  new_frames  = 0;
+  during_copy = 0;
+  for (int round = 0; round < 16; round++) begin
+    realtime t_commit;
+    realtime t_done;
+    realtime t_trip;
+    int      first_entry;
+    next               = template_variant(state.template_bytes, round + 1);
+    state.alt_template = next;
+    first_entry        = tx_check.pub_log.size();
+    fork
+      begin
+        for (int word = 0; word < (next.size() + 3) / 4; word++) begin
+          logic [31:0] value;
+          value = '0;
+          for (int lane = 0; lane < 4; lane++) begin
+            if (4 * word + lane < next.size()) value[8*lane+:8] = next[4*word+lane];
+          end
+          axil_write(reg_address("TX.TPL_STAGE") + 4 * word, value);
+        end
+        t_commit = $realtime;
+        reg_write("TX.TPL_COMMIT", 0);
+        do reg_read("TX.TPL_STATUS", status); while (status[0]);
+        t_done = $realtime;
+      end
+      begin
+        // half of the trips land in the staging writes, half around the commit
+        if (round % 2 == 0) wait_ns(real'(rng.range(0, 1_000)));
+        else wait_ns(real'(rng.range(1_050, 1_500)) + rng.uniform() * 8.0);
+        t_trip = $realtime;
+        trip_pulse(0, 40.0);
+      end
+    join
+    wait_ns(3_000.0);
+    check(tx_check.pub_log.size() == first_entry + 2, $sformatf(
+          "round %0d: %0d frames for one trip, 2 expected", round,
+          tx_check.pub_log.size() - first_entry));
+    for (int index = first_entry; index < tx_check.pub_log.size(); index++) begin
+      tx_pub_sent entry;
+      entry = tx_check.pub_log[index];
+      if (entry.alt) new_frames++;
+      else old_frames++;
+      if (t_trip >= t_commit && t_trip <= t_done) during_copy++;
+      if (t_trip < t_commit) begin
+        check(!entry.alt, $sformatf(
+              "round %0d: trip before the commit sent the new template", round));
+      end
+      if (t_trip > t_done) begin
+        check(entry.alt, $sformatf(
+              "round %0d: trip after the copy ended sent the old template", round));
+      end
+    end
+    state.template_bytes = next;
+    state.alt_template.delete();
+  end
+  $display("MEASURE tpl_rewrite_frames old %0d new %0d, %0d around the commit", old_frames,
+           new_frames, during_copy);
+  $display("MEASURE tpl_rewrite_trip_to_sfd_ns %0.1f ns (target 400)", tx_check.worst_trip_ns);
+  check(tx_check.first_copies == 32, $sformatf("%0d first copies timed, 32 expected",
+                                               tx_check.first_copies));
+  check(old_frames > 0 && new_frames > 0, "the trips never saw both templates");
+  check_tx_counters(0, 0);
+endtask
+
+// ===========================================================================
+// LAN B disabled while copies of several states queue
+// ===========================================================================
+
+task automatic test_tx_lan_disable();
+  logic    [31:0] value;
+  realtime        t_down;
+  realtime        t_up;
+  int             later_b;
+
+  tx_check.log_pub        = 1;
+  tx_check.unique_seq     = 1;
+  tx_check.max_copy_index = 0;
+  tx_check.trip_limit_ns  = 1.0e9;
+  lans_up();
+  pub_setup(0, "tpl_small", 2'b11, 64'd2_000, 64'd40_000, 2, 0);
+  pub_setup(1, "tpl_medium", 2'b11, 64'd3_000, 64'd30_000, 2, 1, 0);
+  pub_setup(2, "tpl_tagged", 2'b11, 64'd2_000, 64'd20_000, 3, 2);
+
+  // long host frames hold the wire, so copies wait in the express queues
+  host_load(1200, 1518);
+  wait_ns(30_000.0);
+  for (int round = 0; round < 3; round++) begin
+    trip_event(0, 0);
+    wait_ns(real'(rng.range(300, 1_500)));
+    soft_event(1);
+    wait_ns(real'(rng.range(300, 1_500)));
+    trip_event(2, 2);
+    wait_ns(real'(rng.range(300, 1_500)));
+  end
+
+  // LAN B goes down with copies of superseded and current states queued
+  host_load_stop();
+  tx_check.allow_cut(1);
+  t_down = $realtime;
+  reg_write("TX.LAN_CTRL", 32'h0000_0301);
+  wait_lan_status(32'h0000_0002, 32'h0, 1_000.0, "LAN B after its EN bit cleared");
+  lan_lost(1);
+  host_stream_drain();
+
+  // new states while LAN B is down leave on LAN A only
+  host_load(60, 1518);
+  for (int round = 0; round < 3; round++) begin
+    wait_ns(real'(rng.range(2_000, 6_000)));
+    trip_event(0, 0);
+    soft_event(1);
+  end
+  wait_ns(20_000.0);
+  host_load_stop();
+  host_stream_drain();
+
+  // back up: only what is queued from now on leaves on LAN B
+  t_up = $realtime;
+  reg_write("TX.LAN_CTRL", 32'h0000_0303);
+  wait_lan_status(32'h0000_0003, 32'h0000_0003, 2_000.0, "LAN B after its EN bit set");
+  check(tx_check.cuts[1] <= 1, "more than one burst cut on LAN B");
+  tx_check.cut_allowed[1] = 0;
+  host_expect_lans = 2'b11;
+  host_load(60, 1518);
+  wait_ns(60_000.0);
+  host_load_stop();
+  wait_tx_idle();
+  for (int pub = 0; pub < 3; pub++) reg_write("PUB.DISABLE", pub);
+  wait_ns(20_000.0);
+
+  later_b = 0;
+  foreach (tx_check.pub_log[index]) begin
+    tx_pub_sent entry;
+    entry = tx_check.pub_log[index];
+    if (entry.port != 1 || entry.t_en < t_down) continue;
+    check(!entry.old_state, $sformatf(
+          "LAN B: publication %0d sent stNum %0d of a superseded state after it was down",
+          entry.pub, entry.stnum));
+    check(mono_sim(due_of(entry)) > t_up, $sformatf(
+          "LAN B: publication %0d stNum %0d copy %0d, due before the LAN came back, sent after",
+          entry.pub, entry.stnum, entry.copy));
+    later_b++;
+  end
+  check(later_b > 0, "no copy on LAN B after it came back");
+  reg_read("TX.CANCELS", value);
+  $display("MEASURE lan_disable_cancels %0d, copies on LAN B after its return %0d", value, later_b);
+  check(value > 0, "no queued copy was made stale by a new state");
+  reg_expect("TX.IRQ_STATUS", 32'h20, 32'h30);
+  reg_expect("TX.UNDERRUNS_A", 0);
+  reg_expect("TX.UNDERRUNS_B", 0);
+  reg_expect("TX.HOST_FRAMES", host_load_frames);
 endtask
