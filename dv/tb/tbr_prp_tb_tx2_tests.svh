@@ -10,6 +10,7 @@ task automatic run_tx2_test(string name);
     "tx_outage":       test_tx_outage();
     "tx_tpl_rewrite":  test_tx_tpl_rewrite();
     "tx_lan_disable":  test_tx_lan_disable();
+    "tx_reset_domains": test_tx_reset_domains();
     default:           run_fw_test(name);
   endcase
 endtask
@@ -255,12 +256,14 @@ task automatic test_tx_express_load();
   realtime         window_start[63];
   longint          offset    [3];
   int              checked;
+  int              behind_express;
   int              seen      [3][2];
   int unsigned     load_state[3];
 
   tx_check.log_pub        = 1;
   tx_check.unique_seq     = 1;
   tx_check.max_copy_index = 0;
+  tx_check.trip_limit_ns  = 1.0e9;
   lans_up();
   pub_setup(0, "tpl_small", 2'b11, 64'd4_000, 64'd256_000, 2, 0);
   pub_setup(1, "tpl_medium", 2'b11, 64'd4_000, 64'd256_000, 2, 1);
@@ -367,6 +370,7 @@ task automatic test_tx_express_load();
   worst_error  = 0.0;
   least_margin = 1.0e9;
   checked      = 0;
+  behind_express = 0;
   seen         = '{default: 0};
   foreach (tx_check.pub_log[index]) begin
     tx_pub_sent   entry;
@@ -376,6 +380,8 @@ task automatic test_tx_express_load();
     real          remaining;
     real          added;
     real          bound;
+    real          ahead;
+    int           ahead_count;
     entry = tx_check.pub_log[index];
     if (entry.old_state || entry.stnum != load_state[entry.pub] || entry.copy > 20) continue;
     due_sim   = mono_sim(due_of(entry));
@@ -383,18 +389,40 @@ task automatic test_tx_express_load();
     flight    = burst_at(entry.port, idle_en, entry.t_sfd);
     remaining = (flight == null) ? 0.0 : flight.t_end - idle_en;
     if (remaining < 0.0) remaining = 0.0;
+
+    // Express frames queued ahead of the copy go first, each with its gap. A
+    // normal frame that starts after the copy would have started at idle was
+    // chosen although the copy waited.
+    ahead       = 0.0;
+    ahead_count = 0;
+    foreach (tx_monitor[entry.port].frames[position]) begin
+      gmii_tx_frame frame;
+      frame = tx_monitor[entry.port].frames[position];
+      if (frame.fragment || frame.t_sfd == entry.t_sfd) continue;
+      if (frame.t_en > idle_en + 2.0 && frame.t_en < entry.t_en) begin
+        if (tx_check.find_pub(frame.data) >= 0) begin
+          ahead += frame.t_end - frame.t_en + GAP_NS;
+          ahead_count++;
+        end else begin
+          fail($sformatf(
+               "LAN %0d publication %0d copy %0d: a normal frame started at %0.1f ns, after the copy was due to start at %0.1f ns",
+               entry.port, entry.pub, entry.copy, frame.t_en, idle_en));
+        end
+      end
+    end
+    if (ahead_count > 0) behind_express++;
     added = entry.t_sfd - (due_sim + lead_mean);
-    bound = remaining + GAP_NS + (lead_max - lead_mean) + 1.0;
+    bound = remaining + GAP_NS + ahead + (lead_max - lead_mean) + 1.0;
     checked++;
     seen[entry.pub][entry.port]++;
     if (added > worst_added) worst_added = added;
-    if (bound - added < least_margin) least_margin = bound - added;
+    if (ahead_count == 0 && bound - added < least_margin) least_margin = bound - added;
     if (entry.copy >= 1 && (added < 0 ? -added : added) > worst_error) begin
       worst_error = added < 0 ? -added : added;
     end
     check(added <= bound && added >= -(lead_mean - lead_min) - 1.0, $sformatf(
-          "LAN %0d publication %0d copy %0d: added delay %0.1f ns, bound %0.1f ns (%0.1f ns left of the frame in flight)",
-          entry.port, entry.pub, entry.copy, added, bound, remaining));
+          "LAN %0d publication %0d copy %0d: added delay %0.1f ns, bound %0.1f ns (%0.1f ns left of the frame in flight, %0d express frames ahead)",
+          entry.port, entry.pub, entry.copy, added, bound, remaining, ahead_count));
   end
   for (int pub = 0; pub < 3; pub++) begin
     for (int port = 0; port < 2; port++) begin
@@ -405,7 +433,10 @@ task automatic test_tx_express_load();
   end
   $display("MEASURE express_added_delay_ns %0.1f ns over %0d copies (bound: frame in flight + gap)",
            worst_added, checked);
-  $display("MEASURE express_bound_margin_ns %0.1f ns", least_margin);
+  $display("MEASURE express_bound_margin_ns %0.1f ns (copies with no express frame ahead)",
+           least_margin);
+  $display("MEASURE express_behind_express %0d copies waited for an earlier copy as well",
+           behind_express);
   $display("MEASURE copy_error_under_load_ns %0.1f ns (copies 1 to 20)", worst_error);
   $display("MEASURE host_frames_under_load %0d", host_load_frames);
   reg_expect("TX.HOST_FRAMES", host_load_frames);
@@ -927,4 +958,244 @@ task automatic test_tx_lan_disable();
   reg_expect("TX.UNDERRUNS_A", 0);
   reg_expect("TX.UNDERRUNS_B", 0);
   reg_expect("TX.HOST_FRAMES", host_load_frames);
+endtask
+
+// ===========================================================================
+// Reset of each domain alone in mid-traffic, and an access in the first
+// cycle after it
+// ===========================================================================
+
+// Drives one host frame on the stream by hand, with tvalid high from the
+// current edge on; the stream source must be idle.
+task automatic axis_drive_now(bytes_t data, logic [11:0] user, output bit ready_first);
+  int beats;
+  beats       = (data.size() + 3) / 4;
+  ready_first = 0;
+  for (int beat = 0; beat < beats; beat++) begin
+    logic [31:0] word;
+    logic [ 3:0] keep;
+    word = '0;
+    keep = '0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (4 * beat + lane < data.size()) begin
+        word[8*lane+:8] = data[4*beat+lane];
+        keep[lane]      = 1'b1;
+      end
+    end
+    host_tx_if.tvalid <= 1'b1;
+    host_tx_if.tdata  <= word;
+    host_tx_if.tkeep  <= keep;
+    host_tx_if.tlast  <= (beat == beats - 1);
+    host_tx_if.tuser  <= user;
+    @(posedge core_clk);
+    if (beat == 0) ready_first = host_tx_if.tready === 1'b1;
+    while (host_tx_if.tready !== 1'b1) @(posedge core_clk);
+  end
+  host_tx_if.tvalid <= 1'b0;
+  host_tx_if.tlast  <= 1'b0;
+endtask
+
+// A frame on one receive port is cut by a reset of that port, which lasts
+// until the frame has ended; the next frame's first preamble byte is sampled
+// in the first cycle after the reset. The specification leaves open whether
+// that frame is received, so either outcome passes, if it is whole.
+task automatic rx_reset_first_frame(int port, int ordinal, output bit received);
+  gmii_rx_item  cut;
+  gmii_rx_item  first;
+  logic  [31:0] good;
+  rx_listener   listener;
+
+  cut     = make_item(plain_frame(86 + port, ordinal, 400), "cut by reset");
+  cut.ifg = 1;
+  first   = make_item(plain_frame(88 + port, ordinal, 80, DROP_MAC), "first after reset");
+  rx_driver[port].push(cut);
+  while (cut.t_sfd == 0.0) @(posedge core_clk);
+  repeat (200) @(posedge (port == 0 ? rx_clk_a : rx_clk_b));
+  if (port == 0) rx_a_if.rst_n <= 1'b0;
+  else rx_b_if.rst_n <= 1'b0;
+  while (!cut.done) @(posedge core_clk);
+
+  // release on the next edge; the driver starts the frame on the falling edge after it
+  listener                  = rx_driver[port].listener;
+  rx_driver[port].listener  = null;
+  @(posedge (port == 0 ? rx_clk_a : rx_clk_b));
+  if (port == 0) rx_a_if.rst_n <= 1'b1;
+  else rx_b_if.rst_n <= 1'b1;
+  model.rx_reset_end[port]  = $realtime;
+  first.not_before          = $realtime;
+  rx_driver[port].push(first);
+  wait_item_done(first);
+  check(first.t_start - model.rx_reset_end[port] < GMII_HALF_NS * 1.5, $sformatf(
+        "port %0d: first frame started %0.1f ns after the reset", port,
+        first.t_start - model.rx_reset_end[port]));
+  rx_driver[port].listener = listener;
+  wait_ns(2_000.0);
+
+  // received whole and counted, or not seen at all
+  reg_read(port == 0 ? "RX_GOOD_A" : "RX_GOOD_B", good);
+  received = good == model.counted("RX_GOOD", port) + 1;
+  if (received) begin
+    real guard;
+    guard                = model.reset_guard_ns;
+    model.reset_guard_ns = 0.0;
+    model.frame_end(first);
+    model.reset_guard_ns = guard;
+  end
+  check(good == model.counted("RX_GOOD", port), $sformatf(
+        "port %0d: RX_GOOD %0d after the first frame, model %0d", port, good,
+        model.counted("RX_GOOD", port)));
+  check_counters();
+endtask
+
+// a transmit reset in mid-frame; a host frame and a trip arrive in the first
+// core cycle after it ends
+task automatic tx_reset_first_access(int port, int ordinal, output bit sent_on_reset_lan);
+  host_tx_expect item;
+  bytes_t        data;
+  int            other;
+  int            sent_before;
+  other = 1 - port;
+
+  // the reset falls into a frame on the wire, with more queued behind it
+  host_load_stop();
+  host_stream_drain();
+  while ((port == 0 ? tx_a_if.tx_en : tx_b_if.tx_en) !== 1'b0) @(posedge core_clk);
+  wait_tx_start(port);
+  wait_ns(200.0);
+  tx_check.allow_cut(port);
+  tx_reset(port, 1 + 2 * ordinal, 0);
+
+  // the first core cycle after the release
+  data      = ethernet(HOST_MAC, node_mac(640 + ordinal), 16'h88B5, 120, 8'(ordinal));
+  item      = new();
+  item.id   = host_tx_ordinal++;
+  item.data = data;
+  item.user = 12'h003;
+  item.seq  = -1;
+  trip[0]   = 1'b1;
+  tx_check.trip_edge(0, $realtime);
+  void'(host_source.queue_frame(data, item.user));
+  lan_lost(port);
+  if (other == 0) tx_check.host_queue_a.push_back(item);
+  else tx_check.host_queue_b.push_back(item);
+  tx_check.optional_host[port] = item;
+  sent_before                  = tx_check.optional_sent[port];
+  host_load_frames++;
+  wait_ns(60.0);
+  trip[0] = 1'b0;
+  host_stream_drain();
+
+  // the LAN comes back within a few microseconds
+  wait_lan_status(32'h0000_0003, 32'h0000_0003, 3_000.0, "LAN after its transmit reset");
+  wait_host_sent(other);
+  wait_ns(2_000.0);
+  sent_on_reset_lan            = tx_check.optional_sent[port] > sent_before;
+  tx_check.optional_host[port] = null;
+  host_expect_lans             = 2'b11;
+  check(tx_check.cuts[port] == ordinal + 1, $sformatf(
+        "LAN %0d: %0d cut bursts after its reset", port, tx_check.cuts[port]));
+  tx_check.cut_allowed[port] = 0;
+  host_load(60, 1518);
+endtask
+
+task automatic test_tx_reset_domains();
+  gmii_rx_item item_a;
+  gmii_rx_item item_b;
+  bit          outcome;
+  bit          ready_first;
+  logic [31:0] value;
+  realtime     t_reset;
+  string       outcomes;
+
+  tx_check.log_pub        = 1;
+  tx_check.unique_seq     = 1;
+  tx_check.max_copy_index = 0;
+  tx_check.trip_limit_ns  = 1.0e9;
+  outcomes                = "";
+  cls_write_entry(CLS_TABLE_CLASS, 0, {DROP_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 0);
+  lans_up();
+  pub_setup(0, "tpl_small", 2'b11, 64'd20_000, 64'd100_000, 2, 0);
+  trip_event(0, 0);
+  host_load(200, 1518);
+  wait_ns(20_000.0);
+
+  // receive resets, with both LANs sending
+  for (int port = 0; port < 2; port++) begin
+    rx_reset_first_frame(port, port, outcome);
+    outcomes = {outcomes, $sformatf(" rx_%s=%s", port == 0 ? "A" : "B",
+                                    outcome ? "received" : "dropped")};
+    for (int frame = 0; frame < 4; frame++) begin
+      void'(rx_driver[0].queue_frame(prp_frame(87, 16'(port * 8 + frame), 0, 100), 7, 12));
+      void'(rx_driver[1].queue_frame(prp_frame(87, 16'(port * 8 + frame), 1, 100), 7, 12));
+    end
+    drain();
+  end
+
+  // transmit resets, with both ports receiving
+  for (int port = 0; port < 2; port++) begin
+    traffic_around_reset(10 + port, item_a, item_b);
+    tx_reset_first_access(port, 0, outcome);
+    outcomes = {outcomes, $sformatf(" tx_%s=%s", port == 0 ? "A" : "B",
+                                    outcome ? "sent" : "not sent")};
+    wait_item_done(item_a);
+    wait_item_done(item_b);
+    drain();
+    wait_ns(20_000.0);
+  end
+  check(frames_after(0, $realtime - 15_000.0) > 0 && frames_after(1, $realtime - 15_000.0) > 0,
+        "a LAN sends nothing after its transmit reset");
+
+  // core reset with frames on both wires and both ports receiving; in the
+  // first cycle after it a register write and read, a host frame and a trip
+  host_load_stop();
+  host_stream_drain();
+  traffic_around_reset(12, item_a, item_b);
+  tx_check.allow_cut(0);
+  tx_check.allow_cut(1);
+  fork
+    core_reset(3, 1);
+    begin
+      @(posedge core_rst_n);
+      t_reset = $realtime;
+      trip[0] = 1'b1;
+      axis_drive_now(ethernet(HOST_MAC, node_mac(650), 16'h88B5, 100, 8'h65), 12'h003,
+                     ready_first);
+      trip[0] = 1'b0;
+    end
+  join
+  check(!ready_first, "tready high in the first cycle after the core reset");
+  wait_item_done(item_a);
+  wait_item_done(item_b);
+  wait_ns(3_000.0);
+  tx_check.core_reset();
+  host_expect_lans = 2'b11;
+  host_tx_next_seq = 0;
+  reg_expect("TX.LAN_STATUS", 32'h0, 32'h3);
+  reg_expect("TX.HOST_DISCARDS", 1);
+  reg_expect("TX.HOST_FRAMES", 0);
+  reg_expect("PUB.EVENTS", 0);
+  foreach (tx_check.pub_log[index]) begin
+    check(tx_check.pub_log[index].t_en < t_reset, "a publication frame after the core reset");
+  end
+  check_counters();
+
+  // the block works from its reset state
+  lans_up();
+  pub_setup(0, "tpl_small", 2'b11, 64'd20_000, 64'd100_000, 2, 0);
+  trip_event(0, 0);
+  host_load_frames = 0;
+  host_load(60, 1518);
+  for (int frame = 0; frame < 4; frame++) begin
+    void'(rx_driver[0].queue_frame(prp_frame(89, 16'(frame), 0, 100), 7, 12));
+    void'(rx_driver[1].queue_frame(prp_frame(89, 16'(frame), 1, 100), 7, 12));
+  end
+  wait_ns(50_000.0);
+  host_load_stop();
+  wait_tx_idle();
+  reg_write("PUB.DISABLE", 0);
+  wait_ns(5_000.0);
+  check(tx_check.pubs[0].next_sq[0] == tx_check.pubs[0].next_sq[1]
+        && tx_check.pubs[0].next_sq[0] > 0, "copies after the core reset not on both LANs");
+  reg_expect("TX.HOST_FRAMES", host_load_frames);
+  $display("MEASURE reset_first_access_outcomes%s", outcomes);
 endtask

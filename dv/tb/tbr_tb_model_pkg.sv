@@ -1411,6 +1411,10 @@ package tbr_tb_model_pkg;
     string               seq_user[int];
     int                  last_host_seq     [ 2];
 
+    // a host frame that a LAN may send or drop, as the specification leaves open
+    host_tx_expect       optional_host     [ 2];
+    int                  optional_sent     [ 2];
+
     function new(time_model clock);
       this.clock     = clock;
       trip_limit_ns  = 400.0;
@@ -1550,6 +1554,8 @@ package tbr_tb_model_pkg;
       host_queue_a.delete();
       host_queue_b.delete();
       seq_of.delete();
+      seq_user.delete();
+      last_host_seq = '{-1, -1};
       frames     = '{0, 0};
       fragments  = '{0, 0};
       pub_frames = '{0, 0};
@@ -1745,6 +1751,17 @@ package tbr_tb_model_pkg;
       string         what;
       int            seq;
       host_frames_seen[frame.port]++;
+      if (optional_host[frame.port] != null
+          && frame.data.size() >= optional_host[frame.port].data.size()
+          && same_bytes(strip(frame.data, frame.data.size() - optional_host[frame.port].data.size()),
+                        optional_host[frame.port].data)) begin
+        item = optional_host[frame.port];
+        optional_host[frame.port] = null;
+        optional_sent[frame.port]++;
+        seq = check_trailer(frame, item.data.size(), !item.user[2], "optional host frame");
+        check_shared_seq($sformatf("host %0d", item.id), seq, "optional host frame");
+        return;
+      end
       if ((frame.port == 0 ? host_queue_a.size() : host_queue_b.size()) == 0) begin
         fail($sformatf("LAN %0d: unexpected frame %s", frame.port, hex_of(frame.data, 32)));
         return;
