@@ -678,6 +678,31 @@ task automatic wait_host_sent(int port);
   wait_lan_idle(port);
 endtask
 
+// Waits until every LAN of the mask has been in one burst for a while, so
+// that a cut falls into a host frame; no publication frame here is that long.
+task automatic wait_long_burst(logic [1:0] lans, real min_ns = 2_200.0);
+  bit      armed[2];
+  realtime rise [2];
+  bit      long [2];
+  armed = '{0, 0};
+  rise  = '{0.0, 0.0};
+  forever begin
+    @(posedge core_clk);
+    for (int port = 0; port < 2; port++) begin
+      logic enable;
+      enable = port == 0 ? tx_a_if.tx_en : tx_b_if.tx_en;
+      if (enable !== 1'b1) begin
+        armed[port] = 1;
+        rise[port]  = 0.0;
+      end else if (armed[port] && rise[port] == 0.0) begin
+        rise[port] = $realtime;
+      end
+      long[port] = !lans[port] || (rise[port] > 0.0 && $realtime - rise[port] > min_ns);
+    end
+    if (long[0] && long[1]) break;
+  end
+endtask
+
 function automatic int frames_after(int port, realtime when);
   int total;
   total = 0;
@@ -903,8 +928,10 @@ task automatic test_tx_lan_disable();
     wait_ns(real'(rng.range(300, 1_500)));
   end
 
-  // LAN B goes down with copies of superseded and current states queued
+  // LAN B goes down in a host frame, with copies of superseded and current
+  // states queued
   host_load_stop();
+  wait_long_burst(2'b10);
   tx_check.allow_cut(1);
   t_down = $realtime;
   reg_write("TX.LAN_CTRL", 32'h0000_0301);
@@ -1059,9 +1086,7 @@ task automatic tx_reset_first_access(int port, int ordinal, output bit sent_on_r
   // the reset falls into a frame on the wire, with more queued behind it
   host_load_stop();
   host_stream_drain();
-  while ((port == 0 ? tx_a_if.tx_en : tx_b_if.tx_en) !== 1'b0) @(posedge core_clk);
-  wait_tx_start(port);
-  wait_ns(200.0);
+  wait_long_burst(port == 0 ? 2'b01 : 2'b10);
   tx_check.allow_cut(port);
   tx_reset(port, 1 + 2 * ordinal, 0);
 
@@ -1095,7 +1120,7 @@ task automatic tx_reset_first_access(int port, int ordinal, output bit sent_on_r
   check(tx_check.cuts[port] == ordinal + 1, $sformatf(
         "LAN %0d: %0d cut bursts after its reset", port, tx_check.cuts[port]));
   tx_check.cut_allowed[port] = 0;
-  host_load(60, 1518);
+  host_load(400, 1518);
 endtask
 
 task automatic test_tx_reset_domains();
@@ -1116,7 +1141,7 @@ task automatic test_tx_reset_domains();
   lans_up();
   pub_setup(0, "tpl_small", 2'b11, 64'd20_000, 64'd100_000, 2, 0);
   trip_event(0, 0);
-  host_load(200, 1518);
+  host_load(400, 1518);
   wait_ns(20_000.0);
 
   // receive resets, with both LANs sending
@@ -1150,6 +1175,7 @@ task automatic test_tx_reset_domains();
   host_load_stop();
   host_stream_drain();
   traffic_around_reset(12, item_a, item_b);
+  wait_long_burst(2'b11);
   tx_check.allow_cut(0);
   tx_check.allow_cut(1);
   fork
