@@ -28,6 +28,7 @@ localparam real GAP_NS = 96.0;
 function automatic void define_tx2_registers();
   if (!reg_map.exists("PUB.ENABLED_LO")) reg_map["PUB.ENABLED_LO"] = 'h5_0020;
   if (!reg_map.exists("PUB.ACTIVE_LO")) reg_map["PUB.ACTIVE_LO"] = 'h5_0028;
+  if (!reg_map.exists("PUB.ACTIVE_HI")) reg_map["PUB.ACTIVE_HI"] = 'h5_002C;
   if (!reg_map.exists("TX.IRQ_ENABLE")) reg_map["TX.IRQ_ENABLE"] = 'h6_0014;
   if (!reg_map.exists("TX.CANCELS")) reg_map["TX.CANCELS"] = 'h6_0060;
   if (!reg_map.exists("TX.DISPATCH_DROPS")) reg_map["TX.DISPATCH_DROPS"] = 'h6_0064;
@@ -420,6 +421,8 @@ task automatic test_tx_express_load();
     if (entry.copy >= 1 && (added < 0 ? -added : added) > worst_error) begin
       worst_error = added < 0 ? -added : added;
     end
+    $display("express copy: LAN %0d publication %0d copy %2d added %8.1f ns, bound %8.1f ns, %0d ahead",
+             entry.port, entry.pub, entry.copy, added, bound, ahead_count);
     check(added <= bound && added >= -(lead_mean - lead_min) - 1.0, $sformatf(
           "LAN %0d publication %0d copy %0d: added delay %0.1f ns, bound %0.1f ns (%0.1f ns left of the frame in flight, %0d express frames ahead)",
           entry.port, entry.pub, entry.copy, added, bound, remaining, ahead_count));
@@ -508,6 +511,8 @@ task automatic test_tx_full_size();
       check(stnum == 1, $sformatf("publication %0d stNum %0d after its trip", pub, stnum));
     end
   end
+  reg_expect("PUB.ACTIVE_LO", 32'hFFFF_FFFF);
+  reg_expect("PUB.ACTIVE_HI", 32'hFFFF_FFFF);
   wait_ns(1_200_000.0);
   t_stop = $realtime;
   for (int pub = 0; pub < 64; pub++) reg_write("PUB.DISABLE", pub);
@@ -722,6 +727,7 @@ task automatic test_tx_outage();
   logic    [31:0] status;
   realtime        t_stop;
   realtime        t_back;
+  realtime        t_trip;
   int             trips_before;
 
   tx_check.log_pub        = 1;
@@ -764,10 +770,19 @@ task automatic test_tx_outage();
     wait_ns(quiet_moment(0, 1) - $realtime + rng.uniform() * 8.0);
   end while (tx_b_if.tx_en !== 1'b0 || $realtime - tx_monitor[1].frames[$].t_end < GAP_NS);
   trips_before = tx_check.first_copies;
+  t_trip       = $realtime;
   trip_event(0, 0);
   wait_ns(2_000.0);
   check(tx_check.first_copies == trips_before + 1, "trip during the outage not seen on LAN B alone");
-  $display("MEASURE outage_trip_to_sfd_ns %0.1f ns (target 400)", tx_check.worst_trip_ns);
+  foreach (tx_check.pub_log[index]) begin
+    tx_pub_sent entry;
+    entry = tx_check.pub_log[index];
+    if (entry.pub == 0 && entry.copy == 0 && entry.stnum == tx_check.pubs[0].stnum) begin
+      check(entry.port == 1, "a copy on LAN A while it was down");
+      $display("MEASURE outage_trip_to_sfd_ns %0.1f ns on LAN B (target 400)",
+               entry.t_sfd - t_trip);
+    end
+  end
 
   // host frames and copies keep leaving on LAN B
   host_load(60, 1518);
