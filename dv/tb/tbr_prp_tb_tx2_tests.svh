@@ -842,6 +842,7 @@ task automatic test_tx_tpl_rewrite();
   int              old_frames;
   int              new_frames;
   int              during_copy;
+  event            commit_issued;
 
   tx_check.log_pub = 1;
   lans_up();
@@ -869,14 +870,19 @@ task automatic test_tx_tpl_rewrite();
           axil_write(reg_address("TX.TPL_STAGE") + 4 * word, value);
         end
         t_commit = $realtime;
+        ->commit_issued;
         reg_write("TX.TPL_COMMIT", 0);
         do reg_read("TX.TPL_STATUS", status); while (status[0]);
         t_done = $realtime;
       end
       begin
-        // half of the trips land in the staging writes, half around the commit
-        if (round % 2 == 0) wait_ns(real'(rng.range(0, 1_000)));
-        else wait_ns(real'(rng.range(1_050, 1_500)) + rng.uniform() * 8.0);
+        // half of the trips land in the staging writes, half in the commit
+        // write and the copy after it
+        if (round % 2 == 0) wait_ns(real'(rng.range(0, 400)));
+        else begin
+          @(commit_issued);
+          wait_ns(real'(rng.range(0, 400)) + rng.uniform() * 8.0);
+        end
         t_trip = $realtime;
         trip_pulse(0, 40.0);
       end
@@ -903,7 +909,7 @@ task automatic test_tx_tpl_rewrite();
     state.template_bytes = next;
     state.alt_template.delete();
   end
-  $display("MEASURE tpl_rewrite_frames old %0d new %0d, %0d around the commit", old_frames,
+  $display("MEASURE tpl_rewrite_frames old %0d new %0d, %0d from trips in the commit", old_frames,
            new_frames, during_copy);
   $display("MEASURE tpl_rewrite_trip_to_sfd_ns %0.1f ns (target 400)", tx_check.worst_trip_ns);
   check(tx_check.first_copies == 32, $sformatf("%0d first copies timed, 32 expected",
