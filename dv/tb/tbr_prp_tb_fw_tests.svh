@@ -46,8 +46,8 @@ task automatic pub_write_template(int pub, bytes_t data);
   end
   reg_write("TX.TPL_COMMIT", pub);
   do reg_read("TX.TPL_STATUS", status); while (status[0]);
-  check(status[13:8] == 6'(pub), $sformatf("TPL_STATUS %08x after the commit of slot %0d", status,
-                                           pub));
+  check(status[13:8] == 6'(pub), $sformatf(
+        "TPL_STATUS %08x after the commit of slot %0d", status, pub));
   tx_check.pubs[pub].template_bytes = data;
   tx_check.pubs[pub].length         = data.size();
 endtask
@@ -105,10 +105,10 @@ endtask
 task automatic ts_read(int port, bit transmit, output longint unsigned seconds,
                        output logic [29:0] nanoseconds, output logic [31:0] fraction,
                        output bit valid, output logic [7:0] tag);
-  logic [31:0] word;
-  logic [31:0] low;
-  logic [31:0] high;
-  string       lan;
+  logic  [31:0] word;
+  logic  [31:0] low;
+  logic  [31:0] high;
+  string        lan;
   lan      = port == 0 ? "A" : "B";
   fraction = 0;
   tag      = 0;
@@ -134,18 +134,18 @@ endtask
 // ===========================================================================
 
 task automatic test_fw_view();
-  bytes_t          template_bytes;
-  logic     [31:0] value;
-  logic     [15:0] tag_path    [32];
-  longint unsigned seconds;
-  logic     [29:0] nanoseconds;
-  logic     [31:0] fraction;
-  bit              valid;
-  logic     [ 7:0] tag;
-  int              copies      [2][2];
-  gmii_rx_item     item;
-  bytes_t          goose;
-  int              sub;
+  bytes_t                 template_bytes;
+  logic            [31:0] value;
+  logic            [15:0] tag_path       [32];
+  longint unsigned        seconds;
+  logic            [29:0] nanoseconds;
+  logic            [31:0] fraction;
+  bit                     valid;
+  logic            [ 7:0] tag;
+  int                     copies         [ 2] [2];
+  gmii_rx_item            item;
+  bytes_t                 goose;
+  int                     sub;
 
   tx_check.log_pub    = 1;
   tx_check.unique_seq = 1;
@@ -195,13 +195,13 @@ task automatic test_fw_view();
     copies[entry.pub-5][entry.port]++;
   end
   for (int port = 0; port < 2; port++) begin
-    check(copies[0][port] == 6, $sformatf("publication 5: %0d copies on LAN %0d, 6 expected",
-                                          copies[0][port], port));
-    check(copies[1][port] == 6, $sformatf("publication 6: %0d copies on LAN %0d, 6 expected",
-                                          copies[1][port], port));
+    check(copies[0][port] == 6, $sformatf(
+          "publication 5: %0d copies on LAN %0d, 6 expected", copies[0][port], port));
+    check(copies[1][port] == 6, $sformatf(
+          "publication 6: %0d copies on LAN %0d, 6 expected", copies[1][port], port));
   end
-  check(tx_check.first_copies == 2, $sformatf("%0d first copies timed from the trip, 2 expected",
-                                              tx_check.first_copies));
+  check(tx_check.first_copies == 2, $sformatf(
+        "%0d first copies timed from the trip, 2 expected", tx_check.first_copies));
   reg_expect("PUB.EVENTS", 2);
   reg_expect("PUB.DISPATCHES", 12);
   reg_expect("TX.DISPATCHES", 12);
@@ -210,21 +210,20 @@ task automatic test_fw_view();
   reg_write("TX.PHY_DELAY_A", 12);
   reg_write("TX.PHY_DELAY_B", 0);
   tx_check.phy_delay_ns = '{12, 0};
-  host_send_expect(ethernet(HOST_MAC, node_mac(700), 16'h88B5, 100, 8'h77), 2'b11, 2'b11, 1, 8'h5C
-                   );
+  host_send_expect(ethernet(HOST_MAC, node_mac(700), 16'h88B5, 100, 8'h77), 2'b11, 2'b11, 1, 8'h5C);
   wait_tx_idle();
   for (int port = 0; port < 2; port++) begin
     realtime launch;
     real     error_ns;
     ts_read(port, 1, seconds, nanoseconds, fraction, valid, tag);
-    check(valid && tag == 8'h5C, $sformatf("LAN %0d egress stamp valid %0d tag %02x", port, valid,
-                                           tag));
+    check(valid && tag == 8'h5C, $sformatf(
+          "LAN %0d egress stamp valid %0d tag %02x", port, valid, tag));
     check((port == 0 ? tx_check.stamp_time_a.size() : tx_check.stamp_time_b.size()) == 1,
           "one stamped frame per LAN expected");
-    launch   = port == 0 ? tx_check.stamp_time_a.pop_front() : tx_check.stamp_time_b.pop_front();
+    launch = port == 0 ? tx_check.stamp_time_a.pop_front() : tx_check.stamp_time_b.pop_front();
     error_ns = real'(longint'(seconds) * 64'd1_000_000_000 + longint'(nanoseconds)
-                     - model.clock.ptp_offset_ns) - model.clock.mono_at(launch)
-        - real'(tx_check.phy_delay_ns[port]);
+                     - model.clock.ptp_offset_ns) - model.clock.mono_at(launch) -
+        real'(tx_check.phy_delay_ns[port]);
     check(error_ns <= 4.0 && error_ns >= -4.0, $sformatf(
           "LAN %0d egress stamp off by %0.3f ns", port, error_ns));
     ts_read(port, 1, seconds, nanoseconds, fraction, valid, tag);
@@ -258,20 +257,25 @@ task automatic test_fw_view();
     goose = goose_frame("sub_base", 40, frame, 2000, 11'(16'h2A5 ^ (frame * 16'h137)));
     item  = make_item(append_fcs(add_rct(strip(goose, 4), 16'(900 + frame), 4'hA)), "goose A");
     rx_driver[0].push(item);
-    item  = make_item(append_fcs(add_rct(strip(goose, 4), 16'(900 + frame), 4'hB)), "goose B");
+    item = make_item(append_fcs(add_rct(strip(goose, 4), 16'(900 + frame), 4'hB)), "goose B");
     rx_driver[1].push(item);
     wait_item_done(item);
     wait_ns(400.0);
-    check(sub_data[sub] == model.supervision.subs[sub].dataset, $sformatf(
-          "o_sub_data[%0d] %08x, model %08x", sub, sub_data[sub],
-          model.supervision.subs[sub].dataset));
+    check(
+        sub_data[sub] == model.supervision.subs[sub].dataset, $sformatf(
+        "o_sub_data[%0d] %08x, model %08x", sub, sub_data[sub], model.supervision.subs[sub].dataset
+        ));
     check(sub_quality[sub] == model.supervision.subs[sub].quality, $sformatf(
-          "o_sub_quality[%0d] %0d, model %0d", sub, sub_quality[sub],
-          model.supervision.subs[sub].quality));
+          "o_sub_quality[%0d] %0d, model %0d",
+          sub,
+          sub_quality[sub],
+          model.supervision.subs[sub].quality
+          ));
     axil_read(reg_address("SUB.SUB_STATUS0") + 16 * sub + 4, value);
-    check(value == model.supervision.subs[sub].dataset, $sformatf(
-          "SUB_DATASET of %0d reads %08x, model %08x", sub, value,
-          model.supervision.subs[sub].dataset));
+    check(
+        value == model.supervision.subs[sub].dataset, $sformatf(
+        "SUB_DATASET of %0d reads %08x, model %08x", sub, value, model.supervision.subs[sub].dataset
+        ));
   end
   check(model.supervision.subs[sub].dataset != 0, "the subscription's dataset never changed");
   check_sub_events();

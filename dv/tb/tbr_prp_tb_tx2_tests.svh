@@ -5,13 +5,13 @@
 task automatic run_tx2_test(string name);
   define_tx2_registers();
   case (name)
-    "tx_express_load": test_tx_express_load();
-    "tx_full_size":    test_tx_full_size();
-    "tx_outage":       test_tx_outage();
-    "tx_tpl_rewrite":  test_tx_tpl_rewrite();
-    "tx_lan_disable":  test_tx_lan_disable();
+    "tx_express_load":  test_tx_express_load();
+    "tx_full_size":     test_tx_full_size();
+    "tx_outage":        test_tx_outage();
+    "tx_tpl_rewrite":   test_tx_tpl_rewrite();
+    "tx_lan_disable":   test_tx_lan_disable();
     "tx_reset_domains": test_tx_reset_domains();
-    default:           run_fw_test(name);
+    default:            run_fw_test(name);
   endcase
 endtask
 
@@ -56,8 +56,7 @@ function automatic string state_key(int pub, int unsigned stnum);
 endfunction
 
 // reads stNum and E of a publication and keeps E for its state
-task automatic pub_event_time(int pub, output longint unsigned event_ns,
-                              output int unsigned stnum);
+task automatic pub_event_time(int pub, output longint unsigned event_ns, output int unsigned stnum);
   logic [31:0] value;
   logic [31:0] low;
   logic [31:0] high;
@@ -184,9 +183,9 @@ endtask
 // LANs on which queued host frames are expected; a test clears a bit while
 // that LAN is down
 logic [1:0] host_expect_lans = 2'b11;
-bit         host_load_on;
-int         host_load_frames;
-int         host_load_ordinal;
+bit host_load_on;
+int host_load_frames;
+int host_load_ordinal;
 
 task automatic host_send_expect(bytes_t data, logic [1:0] lans, logic [1:0] expect_lans,
                                 bit stamp = 0, logic [7:0] tag = 0);
@@ -213,8 +212,15 @@ task automatic host_load(int size_low = 60, int size_high = 1518);
         if (host_source.pending.size() < 3) begin
           int size;
           size = rng.range(size_low, size_high);
-          host_send_expect(ethernet(HOST_MAC, node_mac(600 + host_load_ordinal % 64), 16'h88B5,
-                                    size - 14, 8'(host_load_ordinal)), 2'b11, host_expect_lans);
+          host_send_expect(ethernet(
+                           HOST_MAC,
+                           node_mac(
+                               600 + host_load_ordinal % 64
+                           ),
+                           16'h88B5,
+                           size - 14,
+                           8'(host_load_ordinal)
+                           ), 2'b11, host_expect_lans);
           host_load_ordinal++;
           host_load_frames++;
         end
@@ -247,19 +253,19 @@ endfunction
 // ===========================================================================
 
 task automatic test_tx_express_load();
-  real             lead_min;
-  real             lead_max;
-  real             lead_mean;
-  real             worst_added;
-  real             worst_error;
-  real             least_margin;
-  realtime         base;
-  realtime         window_start[63];
-  longint          offset    [3];
-  int              checked;
-  int              behind_express;
-  int              seen      [3][2];
-  int unsigned     load_state[3];
+  real         lead_min;
+  real         lead_max;
+  real         lead_mean;
+  real         worst_added;
+  real         worst_error;
+  real         least_margin;
+  realtime     base;
+  realtime     window_start   [63];
+  longint      offset         [ 3];
+  int          checked;
+  int          behind_express;
+  int          seen           [ 3] [2];
+  int unsigned load_state     [ 3];
 
   tx_check.log_pub        = 1;
   tx_check.unique_seq     = 1;
@@ -308,8 +314,8 @@ task automatic test_tx_express_load();
         for (int copy = 0; copy < 24; copy++) begin
           for (int mine = 0; mine < 24; mine++) begin
             longint distance;
-            distance = offset[pub] + longint'(tx_check.pubs[pub].offset_of(mine))
-                - offset[other] - longint'(tx_check.pubs[other].offset_of(copy));
+            distance = offset[pub] + longint'(tx_check.pubs[pub].offset_of(mine)) - offset[other] -
+                longint'(tx_check.pubs[other].offset_of(copy));
             if (distance < 16_000 && distance > -16_000) clash = 1;
           end
         end
@@ -325,8 +331,8 @@ task automatic test_tx_express_load();
   foreach (window_start[index]) window_start[index] = 0.0;
   for (int pub = 0; pub < 3; pub++) begin
     for (int copy = 0; copy <= 20; copy++) begin
-      window_start[pub*21+copy] = base + real'(offset[pub])
-          + real'(tx_check.pubs[pub].offset_of(copy)) - 20_000.0;
+      window_start[pub*21+copy] =
+          base + real'(offset[pub]) + real'(tx_check.pubs[pub].offset_of(copy)) - 20_000.0;
     end
   end
   window_start.sort();
@@ -367,12 +373,12 @@ task automatic test_tx_express_load();
   wait_tx_idle();
 
   // each copy against the same copy at idle
-  worst_added  = 0.0;
-  worst_error  = 0.0;
-  least_margin = 1.0e9;
-  checked      = 0;
+  worst_added    = 0.0;
+  worst_error    = 0.0;
+  least_margin   = 1.0e9;
+  checked        = 0;
   behind_express = 0;
-  seen         = '{default: 0};
+  seen           = '{default: 0};
   foreach (tx_check.pub_log[index]) begin
     tx_pub_sent   entry;
     gmii_tx_frame flight;
@@ -407,7 +413,12 @@ task automatic test_tx_express_load();
         end else begin
           fail($sformatf(
                "LAN %0d publication %0d copy %0d: a normal frame started at %0.1f ns, after the copy was due to start at %0.1f ns",
-               entry.port, entry.pub, entry.copy, frame.t_en, idle_en));
+               entry.port,
+               entry.pub,
+               entry.copy,
+               frame.t_en,
+               idle_en
+               ));
         end
       end
     end
@@ -421,17 +432,28 @@ task automatic test_tx_express_load();
     if (entry.copy >= 1 && (added < 0 ? -added : added) > worst_error) begin
       worst_error = added < 0 ? -added : added;
     end
-    $display("express copy: LAN %0d publication %0d copy %2d added %8.1f ns, bound %8.1f ns, %0d ahead",
-             entry.port, entry.pub, entry.copy, added, bound, ahead_count);
+    $display(
+        "express copy: LAN %0d publication %0d copy %2d added %8.1f ns, bound %8.1f ns, %0d ahead",
+        entry.port, entry.pub, entry.copy, added, bound, ahead_count);
     check(added <= bound && added >= -(lead_mean - lead_min) - 1.0, $sformatf(
           "LAN %0d publication %0d copy %0d: added delay %0.1f ns, bound %0.1f ns (%0.1f ns left of the frame in flight, %0d express frames ahead)",
-          entry.port, entry.pub, entry.copy, added, bound, remaining, ahead_count));
+          entry.port,
+          entry.pub,
+          entry.copy,
+          added,
+          bound,
+          remaining,
+          ahead_count
+          ));
   end
   for (int pub = 0; pub < 3; pub++) begin
     for (int port = 0; port < 2; port++) begin
       check(seen[pub][port] == 21, $sformatf(
-            "publication %0d LAN %0d: %0d of copies 0 to 20 seen under load", pub, port,
-            seen[pub][port]));
+            "publication %0d LAN %0d: %0d of copies 0 to 20 seen under load",
+            pub,
+            port,
+            seen[pub][port]
+            ));
     end
   end
   $display("MEASURE express_added_delay_ns %0.1f ns over %0d copies (bound: frame in flight + gap)",
@@ -453,16 +475,16 @@ endtask
 // ===========================================================================
 
 task automatic test_tx_full_size();
-  longint unsigned t_min_of[4] = '{4_000, 6_000, 10_000, 25_000};
-  longint unsigned t_max_of[4] = '{100_000, 160_000, 256_000, 400_000};
+  longint unsigned t_min_of    [ 4] = '{4_000, 6_000, 10_000, 25_000};
+  longint unsigned t_max_of    [ 4] = '{100_000, 160_000, 256_000, 400_000};
   realtime         t_stop;
   int              ties;
   int              same_cycle;
   int              ordered;
   real             worst_delay;
-  tx_pub_sent      last      [2];
-  int              count     [64][2];
-  int              last_copy [64][2];
+  tx_pub_sent      last        [ 2];
+  int              count       [64]                                         [2];
+  int              last_copy   [64]                                         [2];
 
   tx_check.log_pub        = 1;
   tx_check.unique_seq     = 1;
@@ -474,15 +496,15 @@ task automatic test_tx_full_size();
   // eighth is raised from software. Within a group t_min falls by the event
   // spacing of one core cycle, so copies 1 of a group fall due together.
   for (int pub = 0; pub < 64; pub++) begin
-    int              group;
-    int              member;
-    longint unsigned t_min;
-    logic      [1:0] lans;
+    int                    group;
+    int                    member;
+    longint unsigned       t_min;
+    logic            [1:0] lans;
     group  = pub / 8;
     member = pub % 8;
-    t_min  = t_min_of[group % 4] - longint'($floor(real'(member) * CORE_PERIOD_NS));
+    t_min  = t_min_of[group%4] - longint'($floor(real'(member) * CORE_PERIOD_NS));
     lans   = (pub % 11 == 5) ? 2'b01 : ((pub % 13 == 6) ? 2'b10 : 2'b11);
-    pub_load(pub, numbered_template(pub), "tpl_small", lans, t_min, t_max_of[(group + member) % 4],
+    pub_load(pub, numbered_template(pub), "tpl_small", lans, t_min, t_max_of[(group+member)%4],
              1 + member % 3, group, member != 7);
   end
   reg_expect("PUB.ENABLED_LO", 32'hFFFF_FFFF);
@@ -532,31 +554,49 @@ task automatic test_tx_full_size();
     real             delay;
     entry = tx_check.pub_log[index];
     due   = due_of(entry);
-    check(due != 0, $sformatf("publication %0d: no event time for stNum %0d", entry.pub,
-                              entry.stnum));
+    check(due != 0, $sformatf("publication %0d: no event time for stNum %0d", entry.pub, entry.stnum
+          ));
     delay = entry.t_sfd - mono_sim(due);
     if (delay > worst_delay) worst_delay = delay;
     check(delay >= 72.0, $sformatf(
-          "LAN %0d publication %0d copy %0d: SFD %0.1f ns after its due time, early", entry.port,
-          entry.pub, entry.copy, delay));
+          "LAN %0d publication %0d copy %0d: SFD %0.1f ns after its due time, early",
+          entry.port,
+          entry.pub,
+          entry.copy,
+          delay
+          ));
     count[entry.pub][entry.port]++;
     check(entry.copy == last_copy[entry.pub][entry.port] + 1, $sformatf(
-          "LAN %0d publication %0d: copy %0d after copy %0d", entry.port, entry.pub, entry.copy,
-          last_copy[entry.pub][entry.port]));
+          "LAN %0d publication %0d: copy %0d after copy %0d",
+          entry.port,
+          entry.pub,
+          entry.copy,
+          last_copy[entry.pub][entry.port]
+          ));
     last_copy[entry.pub][entry.port] = entry.copy;
     if (last[entry.port] != null) begin
       tx_pub_sent      previous;
       longint unsigned due_before;
-      previous     = last[entry.port];
+      previous   = last[entry.port];
       due_before = due_of(previous);
       if (due_before == due) ties++;
-      if ($ceil(real'(due_before) / model.clock.ns_per_cycle)
-          == $ceil(real'(due) / model.clock.ns_per_cycle)) begin
+      if ($ceil(
+              real'(due_before) / model.clock.ns_per_cycle
+          ) == $ceil(
+              real'(due) / model.clock.ns_per_cycle
+          )) begin
         same_cycle++;
       end
       check(due_before < due || (due_before == due && previous.pub < entry.pub), $sformatf(
             "LAN %0d: publication %0d copy %0d (due %0d) after publication %0d copy %0d (due %0d)",
-            entry.port, entry.pub, entry.copy, due, previous.pub, previous.copy, due_before));
+            entry.port,
+            entry.pub,
+            entry.copy,
+            due,
+            previous.pub,
+            previous.copy,
+            due_before
+            ));
       ordered++;
     end
     last[entry.port] = entry;
@@ -568,15 +608,20 @@ task automatic test_tx_full_size();
     int       due_count;
     state     = tx_check.pubs[pub];
     due_count = 0;
-    while (mono_sim(event_of[state_key(pub, 1)] + LEAD_NS + state.offset_of(due_count))
-           < t_stop - 100_000.0) begin
+    while (mono_sim(
+        event_of[state_key(pub, 1)] + LEAD_NS + state.offset_of(due_count)
+    ) < t_stop - 100_000.0) begin
       due_count++;
     end
     for (int port = 0; port < 2; port++) begin
       if (state.lans[port]) begin
         check(count[pub][port] >= due_count, $sformatf(
-              "publication %0d LAN %0d: %0d copies sent, %0d were due", pub, port,
-              count[pub][port], due_count));
+              "publication %0d LAN %0d: %0d copies sent, %0d were due",
+              pub,
+              port,
+              count[pub][port],
+              due_count
+              ));
       end else begin
         check(count[pub][port] == 0, $sformatf(
               "publication %0d sent on LAN %0d outside its mask", pub, port));
@@ -584,8 +629,9 @@ task automatic test_tx_full_size();
     end
   end
   check(same_cycle > 0, "no two successive copies fell due in the same cycle");
-  $display("MEASURE full_size_copies %0d (%0d successive pairs due in one cycle, %0d equal due times)",
-           tx_check.pub_log.size(), same_cycle, ties);
+  $display(
+      "MEASURE full_size_copies %0d (%0d successive pairs due in one cycle, %0d equal due times)",
+      tx_check.pub_log.size(), same_cycle, ties);
   $display("MEASURE full_size_worst_delay_ns %0.1f ns from due time to SFD", worst_delay);
   reg_expect("TX.UNDERRUNS_A", 0);
   reg_expect("TX.UNDERRUNS_B", 0);
@@ -596,8 +642,7 @@ endtask
 // ===========================================================================
 
 // polls LAN_STATUS until the masked bits read as wanted
-task automatic wait_lan_status(logic [31:0] mask, logic [31:0] want, real timeout_ns,
-                               string what);
+task automatic wait_lan_status(logic [31:0] mask, logic [31:0] want, real timeout_ns, string what);
   logic    [31:0] status;
   realtime        limit;
   limit = $realtime + timeout_ns;
@@ -773,7 +818,8 @@ task automatic test_tx_outage();
   t_trip       = $realtime;
   trip_event(0, 0);
   wait_ns(2_000.0);
-  check(tx_check.first_copies == trips_before + 1, "trip during the outage not seen on LAN B alone");
+  check(tx_check.first_copies == trips_before + 1,
+        "trip during the outage not seen on LAN B alone");
   foreach (tx_check.pub_log[index]) begin
     tx_pub_sent entry;
     entry = tx_check.pub_log[index];
@@ -810,8 +856,11 @@ task automatic test_tx_outage();
         "%0d frames on LAN A after its clock returned", frames_after(0, t_back)));
   for (int pub = 0; pub < 2; pub++) begin
     check(tx_check.pubs[pub].next_sq[0] == tx_check.pubs[pub].next_sq[1], $sformatf(
-          "publication %0d: next sqNum %0d on LAN A, %0d on LAN B", pub,
-          tx_check.pubs[pub].next_sq[0], tx_check.pubs[pub].next_sq[1]));
+          "publication %0d: next sqNum %0d on LAN A, %0d on LAN B",
+          pub,
+          tx_check.pubs[pub].next_sq[0],
+          tx_check.pubs[pub].next_sq[1]
+          ));
     check(!tx_check.pubs[pub].resync[0], $sformatf(
           "publication %0d sent no copy on LAN A after its return", pub));
   end
@@ -826,12 +875,12 @@ endtask
 
 function automatic bytes_t template_variant(bytes_t data, int variant);
   bytes_t changed;
-  changed = data;
+  changed                   = data;
   // control block name and the last dataset members
-  changed[26]                = 8'h41 + 8'(variant % 26);
-  changed[changed.size()-1]  = 8'(variant & 1);
-  changed[changed.size()-4]  = 8'((variant >> 1) & 1);
-  changed[changed.size()-7]  = 8'((variant >> 2) & 1);
+  changed[26]               = 8'h41 + 8'(variant % 26);
+  changed[changed.size()-1] = 8'(variant & 1);
+  changed[changed.size()-4] = 8'((variant >> 1) & 1);
+  changed[changed.size()-7] = 8'((variant >> 2) & 1);
   return changed;
 endfunction
 
@@ -889,8 +938,10 @@ task automatic test_tx_tpl_rewrite();
     join
     wait_ns(3_000.0);
     check(tx_check.pub_log.size() == first_entry + 2, $sformatf(
-          "round %0d: %0d frames for one trip, 2 expected", round,
-          tx_check.pub_log.size() - first_entry));
+          "round %0d: %0d frames for one trip, 2 expected",
+          round,
+          tx_check.pub_log.size() - first_entry
+          ));
     for (int index = first_entry; index < tx_check.pub_log.size(); index++) begin
       tx_pub_sent entry;
       entry = tx_check.pub_log[index];
@@ -898,8 +949,8 @@ task automatic test_tx_tpl_rewrite();
       else old_frames++;
       if (t_trip >= t_commit && t_trip <= t_done) during_copy++;
       if (t_trip < t_commit) begin
-        check(!entry.alt, $sformatf(
-              "round %0d: trip before the commit sent the new template", round));
+        check(!entry.alt, $sformatf("round %0d: trip before the commit sent the new template", round
+              ));
       end
       if (t_trip > t_done) begin
         check(entry.alt, $sformatf(
@@ -912,8 +963,8 @@ task automatic test_tx_tpl_rewrite();
   $display("MEASURE tpl_rewrite_frames old %0d new %0d, %0d from trips in the commit", old_frames,
            new_frames, during_copy);
   $display("MEASURE tpl_rewrite_trip_to_sfd_ns %0.1f ns (target 400)", tx_check.worst_trip_ns);
-  check(tx_check.first_copies == 32, $sformatf("%0d first copies timed, 32 expected",
-                                               tx_check.first_copies));
+  check(tx_check.first_copies == 32, $sformatf(
+        "%0d first copies timed, 32 expected", tx_check.first_copies));
   check(old_frames > 0 && new_frames > 0, "the trips never saw both templates");
   check_tx_counters(0, 0);
 endtask
@@ -992,10 +1043,15 @@ task automatic test_tx_lan_disable();
     if (entry.port != 1 || entry.t_en < t_down) continue;
     check(!entry.old_state, $sformatf(
           "LAN B: publication %0d sent stNum %0d of a superseded state after it was down",
-          entry.pub, entry.stnum));
+          entry.pub,
+          entry.stnum
+          ));
     check(mono_sim(due_of(entry)) > t_up, $sformatf(
           "LAN B: publication %0d stNum %0d copy %0d, due before the LAN came back, sent after",
-          entry.pub, entry.stnum, entry.copy));
+          entry.pub,
+          entry.stnum,
+          entry.copy
+          ));
     later_b++;
   end
   check(later_b > 0, "no copy on LAN B after it came back");
@@ -1048,10 +1104,10 @@ endtask
 // in the first cycle after the reset. The specification leaves open whether
 // that frame is received, so either outcome passes, if it is whole.
 task automatic rx_reset_first_frame(int port, int ordinal, output bit received);
-  gmii_rx_item  cut;
-  gmii_rx_item  first;
-  logic  [31:0] good;
-  rx_listener   listener;
+  gmii_rx_item cut;
+  gmii_rx_item first;
+  logic [31:0] good;
+  rx_listener listener;
 
   cut     = make_item(plain_frame(86 + port, ordinal, 400), "cut by reset");
   cut.ifg = 1;
@@ -1064,18 +1120,20 @@ task automatic rx_reset_first_frame(int port, int ordinal, output bit received);
   while (!cut.done) @(posedge core_clk);
 
   // release on the next edge; the driver starts the frame on the falling edge after it
-  listener                  = rx_driver[port].listener;
-  rx_driver[port].listener  = null;
+  listener                 = rx_driver[port].listener;
+  rx_driver[port].listener = null;
   @(posedge (port == 0 ? rx_clk_a : rx_clk_b));
   if (port == 0) rx_a_if.rst_n <= 1'b1;
   else rx_b_if.rst_n <= 1'b1;
-  model.rx_reset_end[port]  = $realtime;
-  first.not_before          = $realtime;
+  model.rx_reset_end[port] = $realtime;
+  first.not_before         = $realtime;
   rx_driver[port].push(first);
   wait_item_done(first);
   check(first.t_start - model.rx_reset_end[port] < GMII_HALF_NS * 1.5, $sformatf(
-        "port %0d: first frame started %0.1f ns after the reset", port,
-        first.t_start - model.rx_reset_end[port]));
+        "port %0d: first frame started %0.1f ns after the reset",
+        port,
+        first.t_start - model.rx_reset_end[port]
+        ));
   rx_driver[port].listener = listener;
   wait_ns(2_000.0);
 
@@ -1090,8 +1148,13 @@ task automatic rx_reset_first_frame(int port, int ordinal, output bit received);
     model.reset_guard_ns = guard;
   end
   check(good == model.counted("RX_GOOD", port), $sformatf(
-        "port %0d: RX_GOOD %0d after the first frame, model %0d", port, good,
-        model.counted("RX_GOOD", port)));
+        "port %0d: RX_GOOD %0d after the first frame, model %0d",
+        port,
+        good,
+        model.counted(
+            "RX_GOOD", port
+        )
+        ));
   check_counters();
 endtask
 
@@ -1145,13 +1208,13 @@ task automatic tx_reset_first_access(int port, int ordinal, output bit sent_on_r
 endtask
 
 task automatic test_tx_reset_domains();
-  gmii_rx_item item_a;
-  gmii_rx_item item_b;
-  bit          outcome;
-  bit          ready_first;
-  logic [31:0] value;
-  realtime     t_reset;
-  string       outcomes;
+  gmii_rx_item        item_a;
+  gmii_rx_item        item_b;
+  bit                 outcome;
+  bit                 ready_first;
+  logic        [31:0] value;
+  realtime            t_reset;
+  string              outcomes;
 
   tx_check.log_pub        = 1;
   tx_check.unique_seq     = 1;
@@ -1168,8 +1231,9 @@ task automatic test_tx_reset_domains();
   // receive resets, with both LANs sending
   for (int port = 0; port < 2; port++) begin
     rx_reset_first_frame(port, port, outcome);
-    outcomes = {outcomes, $sformatf(" rx_%s=%s", port == 0 ? "A" : "B",
-                                    outcome ? "received" : "dropped")};
+    outcomes = {
+      outcomes, $sformatf(" rx_%s=%s", port == 0 ? "A" : "B", outcome ? "received" : "dropped")
+    };
     for (int frame = 0; frame < 4; frame++) begin
       void'(rx_driver[0].queue_frame(prp_frame(87, 16'(port * 8 + frame), 0, 100), 7, 12));
       void'(rx_driver[1].queue_frame(prp_frame(87, 16'(port * 8 + frame), 1, 100), 7, 12));
@@ -1181,8 +1245,9 @@ task automatic test_tx_reset_domains();
   for (int port = 0; port < 2; port++) begin
     traffic_around_reset(10 + port, item_a, item_b);
     tx_reset_first_access(port, 0, outcome);
-    outcomes = {outcomes, $sformatf(" tx_%s=%s", port == 0 ? "A" : "B",
-                                    outcome ? "sent" : "not sent")};
+    outcomes = {
+      outcomes, $sformatf(" tx_%s=%s", port == 0 ? "A" : "B", outcome ? "sent" : "not sent")
+    };
     wait_item_done(item_a);
     wait_item_done(item_b);
     drain();
@@ -1205,8 +1270,7 @@ task automatic test_tx_reset_domains();
       @(posedge core_rst_n);
       t_reset = $realtime;
       trip[0] = 1'b1;
-      axis_drive_now(ethernet(HOST_MAC, node_mac(650), 16'h88B5, 100, 8'h65), 12'h003,
-                     ready_first);
+      axis_drive_now(ethernet(HOST_MAC, node_mac(650), 16'h88B5, 100, 8'h65), 12'h003, ready_first);
       trip[0] = 1'b0;
     end
   join
@@ -1241,8 +1305,9 @@ task automatic test_tx_reset_domains();
   wait_tx_idle();
   reg_write("PUB.DISABLE", 0);
   wait_ns(5_000.0);
-  check(tx_check.pubs[0].next_sq[0] == tx_check.pubs[0].next_sq[1]
-        && tx_check.pubs[0].next_sq[0] > 0, "copies after the core reset not on both LANs");
+  check(
+      tx_check.pubs[0].next_sq[0] == tx_check.pubs[0].next_sq[1] && tx_check.pubs[0].next_sq[0] > 0,
+      "copies after the core reset not on both LANs");
   reg_expect("TX.HOST_FRAMES", host_load_frames);
   $display("MEASURE reset_first_access_outcomes%s", outcomes);
 endtask

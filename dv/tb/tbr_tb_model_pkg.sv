@@ -1448,13 +1448,13 @@ package tbr_tb_model_pkg;
       state.prev_copy_index = state.copy_index;
       state.prev_until      = when + cancel_after_ns;
       state.stnum           = (state.stnum == 32'hFFFF_FFFF) ? 1 : state.stnum + 1;
-      state.t_event      = when;
-      state.mono_event   = clock.mono_at(when);
-      state.offset_event = clock.ptp_offset_ns;
-      state.timed        = 1;
-      state.t_known      = 1;
-      state.next_sq      = '{0, 0};
-      state.copy_index   = '{0, 0};
+      state.t_event         = when;
+      state.mono_event      = clock.mono_at(when);
+      state.offset_event    = clock.ptp_offset_ns;
+      state.timed           = 1;
+      state.t_known         = 1;
+      state.next_sq         = '{0, 0};
+      state.copy_index      = '{0, 0};
     endfunction
 
     // a resume restarts the schedule of a preset state; its event time is a
@@ -1556,9 +1556,9 @@ package tbr_tb_model_pkg;
       seq_of.delete();
       seq_user.delete();
       last_host_seq = '{-1, -1};
-      frames     = '{0, 0};
-      fragments  = '{0, 0};
-      pub_frames = '{0, 0};
+      frames        = '{0, 0};
+      fragments     = '{0, 0};
+      pub_frames    = '{0, 0};
       foreach (pubs[index]) pubs[index] = new();
     endfunction
 
@@ -1622,11 +1622,16 @@ package tbr_tb_model_pkg;
       check(state.lans[port], $sformatf("%s: LAN not in the mask", what));
 
       // a frame launched before the cancel of the old state may carry it
-      old_state = get32(frame.data, state.off_stnum) != state.stnum && state.prev_stnum != 0
-          && get32(frame.data, state.off_stnum) == state.prev_stnum && frame.t_en < state.prev_until;
+      old_state = get32(frame.data, state.off_stnum) != state.stnum && state.prev_stnum != 0 &&
+          get32(frame.data, state.off_stnum) == state.prev_stnum && frame.t_en < state.prev_until;
       if (old_state) begin
-        what = $sformatf("LAN %s publication %0d old stNum %0d sqNum %0d", port == 0 ? "A" : "B",
-                         pub, state.prev_stnum, sq);
+        what = $sformatf(
+            "LAN %s publication %0d old stNum %0d sqNum %0d",
+            port == 0 ? "A" : "B",
+            pub,
+            state.prev_stnum,
+            sq
+        );
         check(sq == state.prev_next_sq[port], $sformatf(
               "%s: sqNum %0d expected", what, state.prev_next_sq[port]));
         state.prev_next_sq[port] = (sq == 32'hFFFF_FFFF) ? 1 : sq + 1;
@@ -1658,8 +1663,13 @@ package tbr_tb_model_pkg;
         end
       end
       if (mismatch >= 0) begin
-        fail($sformatf("%s: byte %0d is %02x, template %02x", what, mismatch,
-                       frame.data[mismatch], state.template_bytes[mismatch]));
+        fail($sformatf(
+             "%s: byte %0d is %02x, template %02x",
+             what,
+             mismatch,
+             frame.data[mismatch],
+             state.template_bytes[mismatch]
+             ));
       end
 
       if (log_pub) begin
@@ -1753,8 +1763,12 @@ package tbr_tb_model_pkg;
       host_frames_seen[frame.port]++;
       if (optional_host[frame.port] != null
           && frame.data.size() >= optional_host[frame.port].data.size()
-          && same_bytes(strip(frame.data, frame.data.size() - optional_host[frame.port].data.size()),
-                        optional_host[frame.port].data)) begin
+          && same_bytes(
+              strip(
+                  frame.data, frame.data.size() - optional_host[frame.port].data.size()
+              ),
+              optional_host[frame.port].data
+          )) begin
         item = optional_host[frame.port];
         optional_host[frame.port] = null;
         optional_sent[frame.port]++;
@@ -1781,8 +1795,11 @@ package tbr_tb_model_pkg;
           int step;
           step = (seq - last_host_seq[frame.port] + 65536) % 65536;
           check(step > 0 && step < 32768, $sformatf(
-                "%s: sequence %0d after %0d of the previous host frame", what, seq,
-                last_host_seq[frame.port]));
+                "%s: sequence %0d after %0d of the previous host frame",
+                what,
+                seq,
+                last_host_seq[frame.port]
+                ));
         end
         last_host_seq[frame.port] = seq;
       end
