@@ -168,6 +168,7 @@ module tbr_regs_file
 
   logic [PORT_N-1:0][COUNT_N-1:0][31:0] count_r;
   logic [PORT_N-1:0][COUNT_N-1:0]       count_clear;
+  logic [PORT_N-1:0][COUNT_N-1:0][31:0] count_nxt;
 
   always_comb begin
     for (int port = 0; port < PORT_N; port++) begin
@@ -178,16 +179,27 @@ module tbr_regs_file
     end
   end
 
+  // The increment is formed from the counter alone and the clear picks last,
+  // so the decode of an AXI write only drives the final select.
+  always_comb begin
+    for (int port = 0; port < PORT_N; port++) begin
+      for (int idx = 0; idx < COUNT_N; idx++) begin
+        logic [31:0] counted;
+        counted = count_r[port][idx];
+        if (i_count[port][idx] && (count_r[port][idx] != '1)) counted = count_r[port][idx] + 1'b1;
+        if (count_clear[port][idx]) count_nxt[port][idx] = 32'(i_count[port][idx]);
+        else count_nxt[port][idx] = counted;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
       for (int port = 0; port < PORT_N; port++) begin
         for (int idx = 0; idx < COUNT_N; idx++) begin
-          logic [31:0] base;
-          base = count_clear[port][idx] ? 32'b0 : count_r[port][idx];
-          if (i_count[port][idx] && (base != '1)) count_r[port][idx] <= base + 1'b1;
-          else count_r[port][idx] <= base;
+          count_r[port][idx] <= count_nxt[port][idx];
         end
       end
     end

@@ -69,6 +69,8 @@ module tbr_regs_ring
   logic         [    PTR_W-1:0]       next_start_r;
   logic         [    PTR_W-1:0]       idle_ptr_r;
   logic         [    PTR_W-1:0]       wr_ptr_r;
+  logic         [    PTR_W-1:0]       idle_used_r;
+  logic         [    PTR_W-1:0]       wr_used_r;
 
   // data write stage
   logic                               wq_valid_r;
@@ -145,23 +147,41 @@ module tbr_regs_ring
   // Word placement
   // ===========================================================================
 
-  logic             frame_on;
-  logic             owner_now;
-  logic             cand_now;
-  logic [PTR_W-1:0] pos;
-  logic [PTR_W-1:0] pos_used;
-  logic             has_data;
-  logic             fits;
-  logic             word_write;
-  logic             cand_after;
+  logic              frame_on;
+  logic              owner_now;
+  logic              cand_now;
+  logic [ADDR_W-1:0] pos;
+  logic [ PTR_W-1:0] pos_next;
+  logic [ PTR_W-1:0] idle_next;
+  logic [ PTR_W-1:0] wr_next;
+  logic              idle_fits;
+  logic              wr_fits;
+  logic              idle_below;
+  logic              wr_below;
+  logic [ PTR_W-1:0] pos_used;
+  logic              has_data;
+  logic              fits;
+  logic              word_write;
+  logic              cand_after;
+
+  // The distances of both write positions from the release position are kept
+  // in registers beside the pointers, so the receive word only selects between
+  // finished fits and headroom results on its way to the keep decision.
+  assign idle_next  = idle_ptr_r + 1'b1;
+  assign wr_next    = wr_ptr_r + 1'b1;
+  assign idle_fits  = !idle_used_r[ADDR_W];
+  assign wr_fits    = !wr_used_r[ADDR_W];
+  assign idle_below = FILL_W'(idle_used_r) < i_headroom;
+  assign wr_below   = FILL_W'(wr_used_r) < i_headroom;
 
   assign frame_on   = word_sof || in_frame_r;
   assign owner_now  = frame_on && (word_sof ? !pend_r : owner_r);
   assign cand_now   = frame_on && (word_sof ? !pend_r : cand_r);
-  assign pos        = word_sof ? idle_ptr_r : wr_ptr_r;
+  assign pos        = word_sof ? idle_ptr_r[ADDR_W-1:0] : wr_ptr_r[ADDR_W-1:0];
+  assign pos_next   = word_sof ? idle_next : wr_next;
   assign has_data   = i_word.nbytes != '0;
-  assign pos_used   = pos - rel_ptr_r;
-  assign fits       = !pos_used[ADDR_W];
+  assign pos_used   = word_sof ? idle_used_r : wr_used_r;
+  assign fits       = word_sof ? idle_fits : wr_fits;
   assign word_write = i_word.valid && cand_now && has_data && fits;
   assign cand_after = cand_now && (!has_data || fits);
 
@@ -183,7 +203,7 @@ module tbr_regs_ring
   assign frames_ok = frames_r < FRM_W'(FRAMES_MAX);
   assign room_ok       = i_word.valid && cand_after && frames_ok &&
                          ((wrote_r && !word_sof) || word_write);
-  assign headroom_ok = FILL_W'(pos_used) < i_headroom;
+  assign headroom_ok = word_sof ? idle_below : wr_below;
   assign keep = good && cls_now.to_host && room_ok && (cls_now.express || headroom_ok);
   assign drop_room = good && cls_now.to_host && !room_ok;
   assign drop_headroom = good && cls_now.to_host && room_ok && !cls_now.express && !headroom_ok;
@@ -316,7 +336,7 @@ module tbr_regs_ring
 
   always_ff @(posedge i_clk) begin
     if (word_write) begin
-      wq_addr_r <= pos[ADDR_W-1:0];
+      wq_addr_r <= pos;
       wq_data_r <= i_word.data;
     end
   end
@@ -330,6 +350,43 @@ module tbr_regs_ring
 
   assign end_sel  = prp ? end_prp_r : end_plain_r;
   assign end4_sel = prp ? end4_prp_r : end4_plain_r;
+
+  // Distances after this cycle's pointer updates and release. The release is
+  // taken out of every candidate before the frame events choose one, so no
+  // adder follows the choice.
+  logic [PTR_W-1:0] idle_after;
+  logic [PTR_W-1:0] wr_after;
+  logic [PTR_W-1:0] idle_step;
+  logic [PTR_W-1:0] wr_step;
+  logic [PTR_W-1:0] end4_after;
+  logic [PTR_W-1:0] wr_used_nxt;
+  logic [PTR_W-1:0] idle_used_nxt;
+
+  assign idle_after = idle_used_r - PTR_W'(i_release);
+  assign wr_after   = wr_used_r - PTR_W'(i_release);
+  assign idle_step  = i_release ? idle_used_r : idle_used_r + 1'b1;
+  assign wr_step    = i_release ? wr_used_r : wr_used_r + 1'b1;
+  assign end4_after = end4_sel - rel_ptr_r - PTR_W'(i_release);
+
+  always_comb begin
+    wr_used_nxt = wr_after;
+    if (word_write) wr_used_nxt = word_sof ? idle_step : wr_step;
+    else if (word_sof && !pend_r) wr_used_nxt = idle_after;
+    if (end_now && !keep && owner_now) wr_used_nxt = idle_after;
+    if (reject_now) wr_used_nxt = idle_after;
+    if (commit_go) wr_used_nxt = end4_after;
+    idle_used_nxt = commit_go ? end4_after : idle_after;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_used_r <= HDR_SPAN;
+      wr_used_r   <= HDR_SPAN;
+    end else begin
+      idle_used_r <= idle_used_nxt;
+      wr_used_r   <= wr_used_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,7 +409,7 @@ module tbr_regs_ring
       req_out_r <= req_out_nxt;
 
       // writes and rewinds of the receive side
-      if (word_write) wr_ptr_r <= pos + 1'b1;
+      if (word_write) wr_ptr_r <= pos_next;
       else if (word_sof && !pend_r) wr_ptr_r <= idle_ptr_r;
 
       if (end_now) begin
@@ -401,9 +458,11 @@ module tbr_regs_ring
     end
   end
 
-  // pending frame data, captured only for a kept frame
+  // Frame data is captured at every frame end while no frame is pending, kept
+  // or not. A kept frame always ends with no frame pending, and the enable then
+  // does not wait for the keep decision.
   always_ff @(posedge i_clk) begin
-    if (end_now && keep) begin
+    if (end_now && !pend_r) begin
       info_len_r <= i_end.length;
       info_ts_r  <= i_end.ts;
       info_cls_r <= cls_now;
@@ -549,6 +608,15 @@ module tbr_regs_ring
   // a written word never overtakes the release position
   a_write_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_write || (pos_used < DEPTH_P));
+
+  // the distance registers follow their pointers
+  a_used_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_used_r == wr_ptr_r - rel_ptr_r) && (idle_used_r == idle_ptr_r - rel_ptr_r));
+
+  // a frame is kept only while no frame is pending
+  a_keep_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(end_now && keep) || !pend_r);
 
   // the fill never exceeds the ring
   a_fill_max :
