@@ -11,7 +11,7 @@ MACRO_F   := rtl/macros/macros_sim.f
 ONLY      ?=
 JOBS      ?=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model formal mutants synth clean tools-check
+.PHONY: all ci lint lint-regmap lint-verilator lint-slang test elab model formal mutants synth clean tools-check
 
 all: lint test elab
 
@@ -22,7 +22,11 @@ ci: tools-check lint test elab mutants
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+lint: lint-regmap lint-verilator lint-slang
+
+# the outputs of the register list must match it
+lint-regmap:
+	python3 dv/scripts/gen_regs.py --check
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module tbr_prp $(wildcard rtl/lint/*.vlt) -f $(MACRO_F) -f $(RTL_F)

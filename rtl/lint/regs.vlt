@@ -7,3 +7,7 @@ lint_off -rule SYMRSVDWORD -file "rtl/pkg/tbr_pkg.sv" -match "*abort*"
 // each module of the unit uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*/rtl/regs/tbr_regs_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/regs/tbr_regs_pkg.sv"
+// The window 0 offsets are generated for every register; the receive counters
+// are decoded by index from the first counter of each block.
+lint_off -rule UNUSEDPARAM -file "*/rtl/regs/tbr_regs_map_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "rtl/regs/tbr_regs_map_pkg.sv"

@@ -1,3 +1,4 @@
+rtl/regs/tbr_regs_map_pkg.sv
 rtl/regs/tbr_regs_pkg.sv
 rtl/regs/tbr_regs_axil.sv
 rtl/regs/tbr_regs_file.sv

@@ -5,6 +5,7 @@
 module tbr_regs_file
   import tbr_pkg::*;
   import tbr_regs_pkg::*;
+  import tbr_regs_map_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,13 +42,14 @@ module tbr_regs_file
   logic                 count_port;
   logic [CNT_IDX_W-1:0] count_idx;
   logic                 known;
+  logic                 read_only;
   logic                 do_write;
   logic                 do_read;
 
-  assign is_count   = ((i_loc_addr[15:7] == REG_COUNT_A[15:7]) ||
-                       (i_loc_addr[15:7] == REG_COUNT_B[15:7])) &&
+  assign is_count   = ((i_loc_addr[15:7] == REG_RX_GOOD_A[15:7]) ||
+                       (i_loc_addr[15:7] == REG_RX_GOOD_B[15:7])) &&
                       (32'(i_loc_addr[6:2]) < COUNT_N);
-  assign count_port = i_loc_addr[7] == REG_COUNT_B[7];
+  assign count_port = i_loc_addr[7] == REG_RX_GOOD_B[7];
   assign count_idx = i_loc_addr[6:2];
 
   always_comb begin
@@ -61,8 +63,19 @@ module tbr_regs_file
     endcase
   end
 
-  assign o_loc_err = !known;
-  assign do_write  = i_loc_valid && i_loc_write && known;
+  // a write of a read-only register is refused like an unimplemented one
+  always_comb begin
+    case (i_loc_addr)
+      REG_ID, REG_VERSION, REG_RING_STATUS_A, REG_RING_STATUS_B,
+      REG_TS_A_NS, REG_TS_A_SEC_LO, REG_TS_A_SEC_HI,
+      REG_TS_B_NS, REG_TS_B_SEC_LO, REG_TS_B_SEC_HI:
+      read_only = 1'b1;
+      default: read_only = 1'b0;
+    endcase
+  end
+
+  assign o_loc_err = !known || (i_loc_write && read_only);
+  assign do_write  = i_loc_valid && i_loc_write && known && !read_only;
   assign do_read   = i_loc_valid && !i_loc_write && known;
 
   // ===========================================================================

@@ -14,29 +14,10 @@ package tbr_regs_pkg;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // ===========================================================================
-  // Window 0 offsets
+  // Window 0 address width
   // ===========================================================================
 
   localparam int unsigned REG_ADDR_W = CFG_ADDR_W;
-
-  localparam logic [REG_ADDR_W-1:0] REG_ID = 16'h0000;
-  localparam logic [REG_ADDR_W-1:0] REG_VERSION = 16'h0004;
-  localparam logic [REG_ADDR_W-1:0] REG_SCRATCH = 16'h0008;
-  localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0010;
-  localparam logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0014;
-  localparam logic [REG_ADDR_W-1:0] REG_RX_HEADROOM = 16'h0018;
-  localparam logic [REG_ADDR_W-1:0] REG_RING_STATUS_A = 16'h0020;
-  localparam logic [REG_ADDR_W-1:0] REG_RING_STATUS_B = 16'h0024;
-  localparam logic [REG_ADDR_W-1:0] REG_PHY_DELAY_A = 16'h0030;
-  localparam logic [REG_ADDR_W-1:0] REG_PHY_DELAY_B = 16'h0034;
-  localparam logic [REG_ADDR_W-1:0] REG_TS_A_NS = 16'h0040;
-  localparam logic [REG_ADDR_W-1:0] REG_TS_A_SEC_LO = 16'h0044;
-  localparam logic [REG_ADDR_W-1:0] REG_TS_A_SEC_HI = 16'h0048;
-  localparam logic [REG_ADDR_W-1:0] REG_TS_B_NS = 16'h0050;
-  localparam logic [REG_ADDR_W-1:0] REG_TS_B_SEC_LO = 16'h0054;
-  localparam logic [REG_ADDR_W-1:0] REG_TS_B_SEC_HI = 16'h0058;
-  localparam logic [REG_ADDR_W-1:0] REG_COUNT_A = 16'h0100;
-  localparam logic [REG_ADDR_W-1:0] REG_COUNT_B = 16'h0180;
 
   // ===========================================================================
   // Receive counters
