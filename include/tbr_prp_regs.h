@@ -249,7 +249,6 @@
 
 /* PTP fraction; takes the snapshot of both clocks */
 #define TBR_CLK_PTP_FRAC                               0x10020u
-#define TBR_CLK_PTP_FRAC_RESET                         0x00000000u
 
 /* snapshot nanoseconds of PTP time */
 #define TBR_CLK_PTP_NS                                 0x10024u
@@ -269,7 +268,6 @@
 
 /* monotonic fraction; takes the snapshot of both clocks */
 #define TBR_CLK_MONO_FRAC                              0x10030u
-#define TBR_CLK_MONO_FRAC_RESET                        0x00000000u
 
 /* snapshot monotonic ns [31:0] */
 #define TBR_CLK_MONO_NS_LO                             0x10034u

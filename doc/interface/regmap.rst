@@ -263,7 +263,7 @@ The table lists the registers of window 1 at their AXI4-Lite addresses.
    * - 0x10020
      - PTP_FRAC
      - RO
-     - 0x00000000
+     - undefined or changing
      - PTP fraction; takes the snapshot of both clocks
    * - 0x10024
      - PTP_NS
@@ -283,7 +283,7 @@ The table lists the registers of window 1 at their AXI4-Lite addresses.
    * - 0x10030
      - MONO_FRAC
      - RO
-     - 0x00000000
+     - undefined or changing
      - monotonic fraction; takes the snapshot of both clocks
    * - 0x10034
      - MONO_NS_LO

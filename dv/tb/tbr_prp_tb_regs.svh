@@ -314,3 +314,127 @@ task automatic check_sub_counters();
   reg_expect("SUB.CNT_EXPIRED", model.supervision.counted("CNT_EXPIRED"));
   reg_expect("SUB.CNT_OVERRUN", 0);
 endtask
+
+// ===========================================================================
+// Register map test
+// ===========================================================================
+
+task automatic run_regs_test(string name);
+  case (name)
+    "regs_map": test_regs_map();
+    default:    $fatal(1, "no test named %s", name);
+  endcase
+endtask
+
+function automatic int unsigned reg_window(string name);
+  return reg_map[name] >> 16;
+endfunction
+
+// address of instance 'index' of a register, indexed or not
+function automatic logic [19:0] reg_instance(string name, int index);
+  return 20'(reg_map[name] + (reg_stride.exists(name) ? index * reg_stride[name] : 0));
+endfunction
+
+function automatic int reg_last(string name);
+  return reg_count.exists(name) ? reg_count[name] - 1 : 0;
+endfunction
+
+function automatic bit reg_mapped(logic [19:0] address);
+  foreach (reg_access[name]) begin
+    for (int index = 0; index <= reg_last(name); index++) begin
+      if (reg_instance(name, index) == address) return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// every register with a stated reset value reads it, first and last instance
+task automatic check_reset_values(string when);
+  logic [31:0] value;
+  int          step;
+  foreach (reg_reset[name]) begin
+    if (reg_access[name] == "WO") continue;
+    step = reg_last(name) > 0 ? reg_last(name) : 1;
+    for (int index = 0; index <= reg_last(name); index += step) begin
+      axil_read(reg_instance(name, index), value);
+      check(value == reg_reset[name], $sformatf(
+            "%s: %s[%0d] reads %08x, reset value %08x", when, name, index, value, reg_reset[name]));
+    end
+  end
+endtask
+
+task automatic test_regs_map();
+  logic [31:0] value;
+  logic [31:0] first;
+  logic [19:0] address;
+  logic [19:0] probes      [ $];
+  int          unmapped;
+  int          high_offsets[];
+  logic [ 1:0] want;
+
+  high_offsets = '{'h0FFC, 'h1200, 'h1800, 'h1030, 'h1068, 'h2FB0, 'h3000, 'h8000, 'hFFFC};
+
+  check_counters_at_end = 1;
+  check_reset_values("after power-on reset");
+
+  // read-only registers refuse writes and keep their value
+  foreach (reg_access[name]) begin
+    if (reg_access[name] != "RO") continue;
+    axil_write(reg_instance(name, 0), 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+  end
+  check_reset_values("after writes of read-only registers");
+
+  // write-only registers read zero, and window 5 refuses the read
+  foreach (reg_access[name]) begin
+    if (reg_access[name] != "WO") continue;
+    want = reg_window(name) == 5 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    axil_read(reg_instance(name, 0), value, want);
+    check(value == 0, $sformatf("write-only %s reads %08x", name, value));
+  end
+
+  // unimplemented addresses of every window: the low registers, the ends of
+  // the indexed blocks and the top of the window
+  for (int window = 0; window < 7; window++) begin
+    for (int offset = 0; offset < 'h300; offset += 4) begin
+      probes.push_back(20'(window * 'h10000 + offset));
+    end
+    foreach (high_offsets[slot]) probes.push_back(20'(window * 'h10000 + high_offsets[slot]));
+  end
+  unmapped = 0;
+  foreach (probes[slot]) begin
+    address = probes[slot];
+    if (reg_mapped(address)) continue;
+    unmapped++;
+    axil_read(address, value, AXI_RESP_SLVERR);
+    check(value == 0, $sformatf("unimplemented %05x reads %08x", address, value));
+    axil_write(address, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+  end
+  check(unmapped > 600, $sformatf("only %0d unimplemented addresses probed", unmapped));
+  check_reset_values("after writes of unimplemented addresses");
+
+  // reserved windows
+  for (int window = 7; window < 16; window++) begin
+    axil_read(20'(window * 'h10000 + 'h10), value, AXI_RESP_DECERR);
+    check(value == 0, $sformatf("reserved window %0d reads %08x", window, value));
+    axil_write(20'(window * 'h10000 + 'h10), 32'hFFFF_FFFF, AXI_RESP_DECERR);
+  end
+
+  // the snapshot words of the time base hold one capture until the next
+  reg_read("CLK.PTP_FRAC", first);
+  reg_read("CLK.PTP_NS", first);
+  wait_ns(500.0);
+  reg_read("CLK.PTP_NS", value);
+  check(value == first, $sformatf("PTP_NS moved from %08x to %08x uncaptured", first, value));
+  reg_read("CLK.MONO_FRAC", value);
+  reg_read("CLK.PTP_NS", value);
+  check(value != first, "PTP_NS unchanged by a new capture 500 ns later");
+
+  // every register that can be written takes a value, and a core reset
+  // returns all of them
+  foreach (reg_reset[name]) begin
+    if (reg_access[name] != "RW") continue;
+    axil_write(reg_instance(name, 0), reg_reset[name] ^ 32'h1);
+  end
+  core_reset(4, 0);
+  check_reset_values("after a core reset");
+endtask
