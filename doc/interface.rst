@@ -242,17 +242,189 @@ The rules below hold in every window.
 
 * Registers are 32 bits wide and word aligned. Address bits [1:0] are ignored.
 * A write with ``wstrb`` other than 0xF is answered SLVERR and changes nothing.
-* A read or write in a reserved window is answered DECERR. A read or write of
-  an unimplemented address inside a unit window is answered SLVERR; a read
-  then returns zero and a write changes nothing.
+* A read or write in a reserved window (7 to 15) is answered DECERR with read
+  data zero and reaches no unit.
+* A read or write of an unimplemented address inside a unit window is answered
+  SLVERR. A read then returns zero and a write changes nothing. An address is
+  implemented when it is listed in the register map below, with every
+  instance of an indexed register.
+* A write to a read-only register (RO) is answered SLVERR and changes nothing.
+* A read of a write-only register (WO) returns zero. It is answered OKAY,
+  except in window 5, where it is answered SLVERR.
+* A write that a unit refuses for its value (a range named in the unit
+  section) is answered SLVERR and changes nothing.
+* Bits that a register does not define read as zero and ignore writes.
 * One read and one write may be outstanding. When a read and a write are both
   pending in the same cycle, the write is taken first.
-* A value wider than 32 bits is read atomically. Reading its lowest word takes
-  a snapshot of the whole value, and the higher words return the snapshot.
-* A table entry wider than 32 bits is written through staging registers and
-  committed by one write, so the datapath never sees half an entry.
 * The response arrives after a latency that depends on the unit. Software must
   not rely on it.
+
+The access types of the register map are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Access
+     - Meaning
+   * - RO
+     - read only; a write is refused
+   * - RW
+     - read and write; a read returns the value written, limited to the
+       register's fields
+   * - WO
+     - write only; the write acts, and a read returns zero
+   * - RW1C
+     - read; writing one clears a sticky bit, writing zero leaves it, and
+       level bits ignore writes
+   * - RO, WC
+     - counter; a write of any value clears it
+
+Multi-word values
+-----------------
+
+A value wider than 32 bits is read atomically. The read of one word, named
+below, captures the whole value into a snapshot, and the other words return
+the snapshot until the next capture. A capture never sees half of an update.
+Time stamps carry whole nanoseconds and no fraction. The table lists every
+multi-word value of the map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Value
+     - Capturing read
+     - Words of the snapshot
+   * - ingress stamp of LAN A or B (last good frame)
+     - TS_A_NS, TS_B_NS
+     - TS_x_SEC_LO, TS_x_SEC_HI (window 0)
+   * - PTP time and monotonic time
+     - CLK.PTP_FRAC or CLK.MONO_FRAC
+     - both clocks: PTP_NS, PTP_SEC_LO, PTP_SEC_HI, MONO_NS_LO, MONO_NS_HI
+   * - egress stamp of a host frame
+     - TX.TS_A_TAG, TX.TS_B_TAG (takes the oldest entry out of the FIFO)
+     - TS_x_NS, TS_x_SEC_LO, TS_x_SEC_HI
+   * - last egress stamp of LAN A or B
+     - TX.LAST_A_NS, TX.LAST_B_NS
+     - LAST_x_SEC_LO, LAST_x_SEC_HI
+   * - change event
+     - SUB.EVQ_ENTRY0 (takes the head entry out of the queue)
+     - EVQ_ENTRY1 to EVQ_ENTRY3
+   * - status of subscription s
+     - SUB.SUB_STATUS(s)
+     - SUB_DATASET(s), SUB_STNUM(s), SUB_SQNUM(s); another subscription's
+       word captures that subscription first
+   * - enable and active masks of the publications
+     - PUB.ENABLED_LO, PUB.ACTIVE_LO
+     - ENABLED_HI, ACTIVE_HI
+   * - state and configuration of publication p
+     - PUB.ST_NUM(p)
+     - every other word of the block of p; a word of another block captures
+       that block first
+
+A value wider than 32 bits is written through staging registers and committed
+by one write, so the datapath never sees half of it. The staging registers keep
+their values after a commit. The commits are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Staged value
+     - Committing write
+     - Effect
+   * - rate fraction (CLK.RATE_FRAC)
+     - CLK.RATE_NS
+     - new rate in force
+   * - seconds (CLK.SET_SEC_LO, SET_SEC_HI)
+     - CLK.SET_NS
+     - PTP time set
+   * - classification entry (CLS.KEY0 to RESULT)
+     - CLS.COMMAND
+     - entry written, or loaded into the staging registers
+   * - subscription configuration (SUB.STG_CONFIG, STG_TAGS, STG_MEMBER)
+     - SUB.SUB_COMMAND
+     - configuration committed, or loaded
+   * - publication configuration (PUB.STG_LANS to STG_TRIP)
+     - PUB.COMMIT
+     - configuration of one publication
+   * - stNum and sqNum (PUB.STG_ST_NUM, STG_SQ_NUM)
+     - PUB.PRESET
+     - state of one disabled publication
+   * - template (TX.TPL_STAGE)
+     - TX.TPL_COMMIT
+     - template slot copied
+
+Requests that meet
+------------------
+
+The configuration bus carries one request at a time, so two register accesses
+never meet inside a unit. A register access can meet the hardware on one
+register or table. The outcomes that hold across the map are listed below. The
+unit sections give the cases of their own tables and pipelines (commit and
+search in ``tbr_classify``, step and set in ``tbr_clk``, requests that meet in
+``tbr_gsub`` and ``tbr_gpub``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Case
+     - Outcome
+   * - a read and a write pending in the same cycle
+     - the write is executed first
+   * - a counter event in the cycle of a clearing write (window 0, DD, TX)
+     - the clear acts first and the event is counted, so the counter reads one
+   * - a counter event in the cycle of a clearing write (SUB)
+     - the event is lost and the counter reads zero
+   * - a sticky status event in the cycle of a write of one to its bit
+       (IRQ_STATUS of window 0 and TX, SUB.EVQ_STATUS overflow)
+     - the bit stays set
+   * - a snapshot source updated in the cycle of the capturing read
+     - the read returns the value before the update
+   * - a staging write after a commit
+     - changes the staging register only; the committed value stays until the
+       next commit
+
+Register map
+------------
+
+The tables give every register of the block at its AXI4-Lite address, with its
+access type and its value after a core reset. An indexed register has its
+instances at the address plus the stride times the index. Fields and behaviour
+are given in the unit sections. The C header ``include/tbr_prp_regs.h`` gives
+the same addresses, reset values and fields for software. The tables, the
+header, the testbench offsets and the window 0 constants of the RTL are all
+written by ``dv/scripts/gen_regs.py`` from the register list
+``rtl/regs/tbr_regs_map.csv``, and ``make lint`` fails when one of them
+differs from the list. The test ``regs_map`` of ``make test`` reads every
+reset value from the list and probes the refused and unimplemented accesses.
+
+.. include:: interface/regmap.rst
+
+Interrupts
+----------
+
+``o_irq`` is the block's only interrupt. It is registered and is high one
+cycle after any bit of IRQ_STATUS (window 0) is set together with its
+IRQ_ENABLE bit. Two of those bits gather the interrupts of units, as listed
+below. A unit interrupt is cleared where it is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - IRQ_STATUS bit
+     - Source
+   * - RX_AVAIL (0)
+     - a committed host frame waits on the receive stream
+   * - RX_DROP (1)
+     - a host frame was dropped for room or headroom (sticky)
+   * - SUB (2)
+     - the change-event queue holds an entry or SUB.EVQ_STATUS overflow is set
+   * - TX (3)
+     - a bit of TX.IRQ_STATUS is set together with its TX.IRQ_ENABLE bit
 
 Configuration bus
 -----------------

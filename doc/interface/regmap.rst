@@ -2,7 +2,7 @@
 
 
 Window 0 (``tbr_regs``)
-^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 0 at their AXI4-Lite addresses.
 
@@ -217,7 +217,7 @@ The table lists the registers of window 0 at their AXI4-Lite addresses.
      - frames of LAN B refused by their verdict
 
 Window 1 (``tbr_clk``)
-^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 1 at their AXI4-Lite addresses.
 
@@ -297,7 +297,7 @@ The table lists the registers of window 1 at their AXI4-Lite addresses.
      - snapshot monotonic ns [47:32]
 
 Window 2 (``tbr_classify``)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 2 at their AXI4-Lite addresses.
 
@@ -382,7 +382,7 @@ The table lists the registers of window 2 at their AXI4-Lite addresses.
      - headers dropped
 
 Window 3 (``tbr_dd``)
-^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 3 at their AXI4-Lite addresses.
 
@@ -442,7 +442,7 @@ The table lists the registers of window 3 at their AXI4-Lite addresses.
      - entries removed by aging
 
 Window 4 (``tbr_gsub``)
-^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 4 at their AXI4-Lite addresses.
 
@@ -557,7 +557,7 @@ The table lists the registers of window 4 at their AXI4-Lite addresses.
      - last sqNum of a subscription
 
 Window 5 (``tbr_gpub``)
-^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 5 at their AXI4-Lite addresses.
 
@@ -822,7 +822,7 @@ The table lists the registers of window 5 at their AXI4-Lite addresses.
      - configuration as STG_TRIP
 
 Window 6 (``tbr_tx``)
-^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~
 
 The table lists the registers of window 6 at their AXI4-Lite addresses.
 

@@ -113,6 +113,8 @@ of an access depends on its window (address bits [19:16]) as listed below.
      - SLVERR; nothing is written or forwarded
    * - window 0, implemented address
      - OKAY; executed by ``tbr_regs``
+   * - window 0, write of an RO register
+     - SLVERR; nothing is written
    * - window 0, unimplemented address
      - SLVERR; a read returns zero and a write changes nothing
    * - window 1 to 6
@@ -245,7 +247,7 @@ unimplemented. Bits not listed read as zero and ignore writes.
      - 0x0000_0000
      - twelve counters, table below
 
-A write to an RO register is answered OKAY and changes nothing. W1C bits are
+A write to an RO register is answered SLVERR and changes nothing. W1C bits are
 cleared by writing one and are unchanged by writing zero. WC registers are
 cleared by a write of any value.
 

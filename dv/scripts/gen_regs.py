@@ -123,7 +123,7 @@ def tables(rows):
         unit_rows = [row for row in rows if row["unit"] == unit]
         window = unit_rows[0]["window"]
         heading = f"Window {window} (``{title}``)"
-        out += [heading, "^" * len(heading), "",
+        out += [heading, "~" * len(heading), "",
                 f"The table lists the registers of window {window} at their AXI4-Lite addresses.", "",
                 ".. list-table::", "   :header-rows: 1", "   :widths: 18 26 10 14 32", "",
                 "   * - Address", "     - Name", "     - Access", "     - Reset", "     - Content"]

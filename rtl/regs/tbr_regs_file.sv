@@ -260,6 +260,16 @@ module tbr_regs_file
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // a drop sets RX_DROP even in the cycle of a clearing write
+  a_drop_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_event |=> rx_drop_r);
+
+  // o_irq follows the enabled status bits by one cycle
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (o_irq == $past(
+      |(irq_status & irq_enable_r)
+  )));
+
   // an unimplemented address is never written
   a_err_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
