@@ -253,7 +253,8 @@ The rules below hold in every window.
   except in window 5, where it is answered SLVERR.
 * A write that a unit refuses for its value (a range named in the unit
   section) is answered SLVERR and changes nothing.
-* Bits that a register does not define read as zero and ignore writes.
+* Bits that a register does not define read as zero and ignore writes,
+  unless the unit section says otherwise.
 * One read and one write may be outstanding. When a read and a write are both
   pending in the same cycle, the write is taken first.
 * The response arrives after a latency that depends on the unit. Software must
@@ -381,7 +382,8 @@ search in ``tbr_classify``, step and set in ``tbr_clk``, requests that meet in
    * - a sticky status event in the cycle of a write of one to its bit
        (IRQ_STATUS of window 0 and TX, SUB.EVQ_STATUS overflow)
      - the bit stays set
-   * - a snapshot source updated in the cycle of the capturing read
+   * - an ingress stamp, or the time base, updated in the cycle of its
+       capturing read (TS_x_NS, CLK.PTP_FRAC, CLK.MONO_FRAC)
      - the read returns the value before the update
    * - a staging write after a commit
      - changes the staging register only; the committed value stays until the
