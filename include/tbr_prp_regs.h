@@ -478,7 +478,7 @@
 #define TBR_SUB_STG_TAGS_DATASET_TAG_MASK              0x0000FF00u
 
 /* staged positions of members 2k and 2k+1 */
-#define TBR_SUB_STG_MEMBER(i)                         (0x40140u + 0x4u * (i))
+#define TBR_SUB_STG_MEMBER(i)                          (0x40140u + 0x4u * (i))
 #define TBR_SUB_STG_MEMBER_COUNT                       16u
 #define TBR_SUB_STG_MEMBER_RESET                       0x00000000u
 #define TBR_SUB_STG_MEMBER_EVEN_SHIFT                  0u
@@ -494,7 +494,7 @@
 #define TBR_SUB_SUB_COMMAND_COMMAND_MASK               0x00000300u
 
 /* status of a subscription; takes the snapshot */
-#define TBR_SUB_SUB_STATUS(i)                         (0x41000u + 0x10u * (i))
+#define TBR_SUB_SUB_STATUS(i)                          (0x41000u + 0x10u * (i))
 #define TBR_SUB_SUB_STATUS_COUNT                       128u
 #define TBR_SUB_SUB_STATUS_RESET                       0x00000000u
 #define TBR_SUB_SUB_STATUS_VALID_SHIFT                 0u
@@ -511,17 +511,17 @@
 #define TBR_SUB_SUB_STATUS_ENABLED_MASK                0x00000100u
 
 /* dataset bits of a subscription */
-#define TBR_SUB_SUB_DATASET(i)                        (0x41004u + 0x10u * (i))
+#define TBR_SUB_SUB_DATASET(i)                         (0x41004u + 0x10u * (i))
 #define TBR_SUB_SUB_DATASET_COUNT                      128u
 #define TBR_SUB_SUB_DATASET_RESET                      0x00000000u
 
 /* last stNum of a subscription */
-#define TBR_SUB_SUB_STNUM(i)                          (0x41008u + 0x10u * (i))
+#define TBR_SUB_SUB_STNUM(i)                           (0x41008u + 0x10u * (i))
 #define TBR_SUB_SUB_STNUM_COUNT                        128u
 #define TBR_SUB_SUB_STNUM_RESET                        0x00000000u
 
 /* last sqNum of a subscription */
-#define TBR_SUB_SUB_SQNUM(i)                          (0x4100Cu + 0x10u * (i))
+#define TBR_SUB_SUB_SQNUM(i)                           (0x4100Cu + 0x10u * (i))
 #define TBR_SUB_SUB_SQNUM_COUNT                        128u
 #define TBR_SUB_SUB_SQNUM_RESET                        0x00000000u
 
@@ -668,17 +668,17 @@
 #define TBR_PUB_PRESET_PUB_MASK                        0x0000003Fu
 
 /* stNum; takes the snapshot of the block */
-#define TBR_PUB_ST_NUM(i)                             (0x51000u + 0x80u * (i))
+#define TBR_PUB_ST_NUM(i)                              (0x51000u + 0x80u * (i))
 #define TBR_PUB_ST_NUM_COUNT                           64u
 #define TBR_PUB_ST_NUM_RESET                           0x00000000u
 
 /* sqNum of the next copy */
-#define TBR_PUB_SQ_NUM(i)                             (0x51004u + 0x80u * (i))
+#define TBR_PUB_SQ_NUM(i)                              (0x51004u + 0x80u * (i))
 #define TBR_PUB_SQ_NUM_COUNT                           64u
 #define TBR_PUB_SQ_NUM_RESET                           0x00000000u
 
 /* schedule state */
-#define TBR_PUB_SCHED(i)                              (0x51008u + 0x80u * (i))
+#define TBR_PUB_SCHED(i)                               (0x51008u + 0x80u * (i))
 #define TBR_PUB_SCHED_COUNT                            64u
 #define TBR_PUB_SCHED_RESET                            0x00000000u
 #define TBR_PUB_SCHED_K_SHIFT                          0u
@@ -693,41 +693,41 @@
 #define TBR_PUB_SCHED_PENDING_MASK                     0x00040000u
 
 /* due time of the next copy [31:0] */
-#define TBR_PUB_DUE_LO(i)                             (0x5100Cu + 0x80u * (i))
+#define TBR_PUB_DUE_LO(i)                              (0x5100Cu + 0x80u * (i))
 #define TBR_PUB_DUE_LO_COUNT                           64u
 #define TBR_PUB_DUE_LO_RESET                           0x00000000u
 
 /* due time of the next copy [47:32] */
-#define TBR_PUB_DUE_HI(i)                             (0x51010u + 0x80u * (i))
+#define TBR_PUB_DUE_HI(i)                              (0x51010u + 0x80u * (i))
 #define TBR_PUB_DUE_HI_COUNT                           64u
 #define TBR_PUB_DUE_HI_RESET                           0x00000000u
 #define TBR_PUB_DUE_HI_DUE_SHIFT                       0u
 #define TBR_PUB_DUE_HI_DUE_MASK                        0x0000FFFFu
 
 /* TAL of the next copy in ms */
-#define TBR_PUB_TAL(i)                                (0x51014u + 0x80u * (i))
+#define TBR_PUB_TAL(i)                                 (0x51014u + 0x80u * (i))
 #define TBR_PUB_TAL_COUNT                              64u
 #define TBR_PUB_TAL_RESET                              0x00000000u
 
 /* interval after the next copy [31:0] */
-#define TBR_PUB_STEP_LO(i)                            (0x51018u + 0x80u * (i))
+#define TBR_PUB_STEP_LO(i)                             (0x51018u + 0x80u * (i))
 #define TBR_PUB_STEP_LO_COUNT                          64u
 #define TBR_PUB_STEP_LO_RESET                          0x00000000u
 
 /* interval after the next copy [35:32] */
-#define TBR_PUB_STEP_HI(i)                            (0x5101Cu + 0x80u * (i))
+#define TBR_PUB_STEP_HI(i)                             (0x5101Cu + 0x80u * (i))
 #define TBR_PUB_STEP_HI_COUNT                          64u
 #define TBR_PUB_STEP_HI_RESET                          0x00000000u
 #define TBR_PUB_STEP_HI_STEP_SHIFT                     0u
 #define TBR_PUB_STEP_HI_STEP_MASK                      0x0000000Fu
 
 /* T field UTC seconds */
-#define TBR_PUB_T_SEC(i)                              (0x51020u + 0x80u * (i))
+#define TBR_PUB_T_SEC(i)                               (0x51020u + 0x80u * (i))
 #define TBR_PUB_T_SEC_COUNT                            64u
 #define TBR_PUB_T_SEC_RESET                            0x00000000u
 
 /* T field fraction and quality */
-#define TBR_PUB_T_FRAC(i)                             (0x51024u + 0x80u * (i))
+#define TBR_PUB_T_FRAC(i)                              (0x51024u + 0x80u * (i))
 #define TBR_PUB_T_FRAC_COUNT                           64u
 #define TBR_PUB_T_FRAC_RESET                           0x00000000u
 #define TBR_PUB_T_FRAC_QUALITY_SHIFT                   0u
@@ -736,64 +736,64 @@
 #define TBR_PUB_T_FRAC_FRACTION_MASK                   0xFFFFFF00u
 
 /* event time [31:0] */
-#define TBR_PUB_EVENT_TIME_LO(i)                      (0x51028u + 0x80u * (i))
+#define TBR_PUB_EVENT_TIME_LO(i)                       (0x51028u + 0x80u * (i))
 #define TBR_PUB_EVENT_TIME_LO_COUNT                    64u
 #define TBR_PUB_EVENT_TIME_LO_RESET                    0x00000000u
 
 /* event time [47:32] */
-#define TBR_PUB_EVENT_TIME_HI(i)                      (0x5102Cu + 0x80u * (i))
+#define TBR_PUB_EVENT_TIME_HI(i)                       (0x5102Cu + 0x80u * (i))
 #define TBR_PUB_EVENT_TIME_HI_COUNT                    64u
 #define TBR_PUB_EVENT_TIME_HI_RESET                    0x00000000u
 #define TBR_PUB_EVENT_TIME_HI_TIME_SHIFT               0u
 #define TBR_PUB_EVENT_TIME_HI_TIME_MASK                0x0000FFFFu
 
 /* configuration as STG_LANS */
-#define TBR_PUB_CFG_LANS(i)                           (0x51040u + 0x80u * (i))
+#define TBR_PUB_CFG_LANS(i)                            (0x51040u + 0x80u * (i))
 #define TBR_PUB_CFG_LANS_COUNT                         64u
 #define TBR_PUB_CFG_LANS_RESET                         0x00000000u
 
 /* configuration as STG_T_MIN_LO */
-#define TBR_PUB_CFG_T_MIN_LO(i)                       (0x51044u + 0x80u * (i))
+#define TBR_PUB_CFG_T_MIN_LO(i)                        (0x51044u + 0x80u * (i))
 #define TBR_PUB_CFG_T_MIN_LO_COUNT                     64u
 #define TBR_PUB_CFG_T_MIN_LO_RESET                     0x00000000u
 
 /* configuration as STG_T_MIN_HI */
-#define TBR_PUB_CFG_T_MIN_HI(i)                       (0x51048u + 0x80u * (i))
+#define TBR_PUB_CFG_T_MIN_HI(i)                        (0x51048u + 0x80u * (i))
 #define TBR_PUB_CFG_T_MIN_HI_COUNT                     64u
 #define TBR_PUB_CFG_T_MIN_HI_RESET                     0x00000000u
 
 /* configuration as STG_T_MAX_LO */
-#define TBR_PUB_CFG_T_MAX_LO(i)                       (0x5104Cu + 0x80u * (i))
+#define TBR_PUB_CFG_T_MAX_LO(i)                        (0x5104Cu + 0x80u * (i))
 #define TBR_PUB_CFG_T_MAX_LO_COUNT                     64u
 #define TBR_PUB_CFG_T_MAX_LO_RESET                     0x00000000u
 
 /* configuration as STG_T_MAX_HI */
-#define TBR_PUB_CFG_T_MAX_HI(i)                       (0x51050u + 0x80u * (i))
+#define TBR_PUB_CFG_T_MAX_HI(i)                        (0x51050u + 0x80u * (i))
 #define TBR_PUB_CFG_T_MAX_HI_COUNT                     64u
 #define TBR_PUB_CFG_T_MAX_HI_RESET                     0x00000000u
 
 /* configuration as STG_TAL_MULT */
-#define TBR_PUB_CFG_TAL_MULT(i)                       (0x51054u + 0x80u * (i))
+#define TBR_PUB_CFG_TAL_MULT(i)                        (0x51054u + 0x80u * (i))
 #define TBR_PUB_CFG_TAL_MULT_COUNT                     64u
 #define TBR_PUB_CFG_TAL_MULT_RESET                     0x00000000u
 
 /* configuration as STG_OFF_A */
-#define TBR_PUB_CFG_OFF_A(i)                          (0x51058u + 0x80u * (i))
+#define TBR_PUB_CFG_OFF_A(i)                           (0x51058u + 0x80u * (i))
 #define TBR_PUB_CFG_OFF_A_COUNT                        64u
 #define TBR_PUB_CFG_OFF_A_RESET                        0x00000000u
 
 /* configuration as STG_OFF_B */
-#define TBR_PUB_CFG_OFF_B(i)                          (0x5105Cu + 0x80u * (i))
+#define TBR_PUB_CFG_OFF_B(i)                           (0x5105Cu + 0x80u * (i))
 #define TBR_PUB_CFG_OFF_B_COUNT                        64u
 #define TBR_PUB_CFG_OFF_B_RESET                        0x00000000u
 
 /* configuration as STG_LENGTH */
-#define TBR_PUB_CFG_LENGTH(i)                         (0x51060u + 0x80u * (i))
+#define TBR_PUB_CFG_LENGTH(i)                          (0x51060u + 0x80u * (i))
 #define TBR_PUB_CFG_LENGTH_COUNT                       64u
 #define TBR_PUB_CFG_LENGTH_RESET                       0x00000000u
 
 /* configuration as STG_TRIP */
-#define TBR_PUB_CFG_TRIP(i)                           (0x51064u + 0x80u * (i))
+#define TBR_PUB_CFG_TRIP(i)                            (0x51064u + 0x80u * (i))
 #define TBR_PUB_CFG_TRIP_COUNT                         64u
 #define TBR_PUB_CFG_TRIP_RESET                         0x00000000u
 
@@ -1031,7 +1031,7 @@
 #define TBR_TX_LAST_B_SEC_HI_SEC_MASK                  0x0000FFFFu
 
 /* template staging buffer; word i holds bytes 4i to 4i+3 */
-#define TBR_TX_TPL_STAGE(i)                           (0x61000u + 0x4u * (i))
+#define TBR_TX_TPL_STAGE(i)                            (0x61000u + 0x4u * (i))
 #define TBR_TX_TPL_STAGE_COUNT                         128u
 
 #endif

@@ -68,7 +68,7 @@ def header(rows):
         out.append("")
         out.append(f"/* {row['description']} */")
         if row["count"] > 1:
-            out.append(f"#define {name}(i){'':<{max(1, 43 - len(name))}}"
+            out.append(f"#define {name}(i){'':<{max(1, 44 - len(name))}}"
                        f"(0x{row['address']:05X}u + 0x{row['stride']:X}u * (i))")
             out.append(f"#define {name + '_COUNT':<46} {row['count']}u")
         else:
