@@ -121,11 +121,13 @@ of an access depends on its window (address bits [19:16]) as listed below.
      - forwarded on the configuration bus; OKAY, or SLVERR when the unit
        answers with ``err``, in which case read data is zero
 
-Address bits [1:0] are ignored. A window-0 access and the error cases above
-execute in one cycle. When the executor is idle, the response (``bvalid`` or
-``rvalid``) therefore rises two cycles after the cycle of the last address or
-data handshake of the access. A register write is visible from the cycle in
-which ``bvalid`` rises.
+Address bits [1:0] are ignored. The error cases above (DECERR and a partial
+``wstrb``) execute in one cycle. When the executor is idle, their response
+(``bvalid`` or ``rvalid``) therefore rises two cycles after the cycle of the
+last address or data handshake of the access. A window-0 access is registered
+like a forwarded access and executed in the cycle after it starts, so its
+response rises three cycles after that handshake. A register write is visible
+from the cycle in which ``bvalid`` rises.
 
 A forwarded access raises ``valid`` of the unit's ``o_cfg`` element one cycle
 after the access starts, with ``write``, ``addr`` (bits [15:0] of the AXI

@@ -141,6 +141,7 @@ module tbr_regs_axil
   logic     [AXIL_ADDR_W-1:0] acc_addr;
   logic     [      WIN_W-1:0] acc_win;
   outcome_e                   outcome;
+  logic                       forward;
   logic                       now_done;
   logic     [            1:0] now_resp;
   logic     [           31:0] now_rdata;
@@ -164,33 +165,33 @@ module tbr_regs_axil
     else outcome = OUT_CFG;
   end
 
-  assign o_loc_valid = start && (outcome == OUT_LOCAL);
-  assign o_loc_write = start_wr;
-  assign o_loc_addr  = {acc_addr[CFG_ADDR_W-1:2], 2'b00};
-  assign o_loc_wdata = wdata_r;
+  // Window 0 takes the same registered request as the other windows and
+  // answers it in its first cycle, so the decode of the AXI registers never
+  // reaches the register file in the cycle of the executor's choice.
+  assign forward     = (outcome == OUT_LOCAL) || (outcome == OUT_CFG);
+  assign o_loc_valid = cfg_valid_r && (cfg_unit_r == '0);
+  assign o_loc_write = cfg_write_r;
+  assign o_loc_addr  = cfg_addr_r;
+  assign o_loc_wdata = cfg_wdata_r;
 
   always_comb begin
-    now_done  = start && (outcome != OUT_CFG);
+    now_done  = start && !forward;
     now_rdata = '0;
     case (outcome)
-      OUT_LOCAL: begin
-        now_resp  = i_loc_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-        now_rdata = i_loc_err ? 32'b0 : i_loc_rdata;
-      end
       OUT_SLVERR: now_resp = AXI_RESP_SLVERR;
       default:    now_resp = AXI_RESP_DECERR;
     endcase
   end
 
-  // configuration bus answer of the addressed unit
+  // answer of window 0 or of the addressed unit
   logic        cfg_ack;
   logic        cfg_err;
   logic [31:0] cfg_rdata;
 
   always_comb begin
-    cfg_ack   = 1'b0;
-    cfg_err   = 1'b0;
-    cfg_rdata = '0;
+    cfg_ack   = cfg_unit_r == '0;
+    cfg_err   = i_loc_err;
+    cfg_rdata = i_loc_rdata;
     for (int unit = 1; unit < UNIT_N; unit++) begin
       if (cfg_unit_r == WIN_W'(unit)) begin
         cfg_ack   = i_cfg[unit].ack;
@@ -229,7 +230,7 @@ module tbr_regs_axil
         else rvalid_r <= 1'b1;
       end
 
-      if (start && (outcome == OUT_CFG)) begin
+      if (start && forward) begin
         cfg_busy_r  <= 1'b1;
         cfg_valid_r <= 1'b1;
       end else if (cfg_ack) begin
@@ -256,7 +257,7 @@ module tbr_regs_axil
       end
     end
 
-    if (start && (outcome == OUT_CFG)) begin
+    if (start && forward) begin
       cfg_write_r <= start_wr;
       cfg_addr_r  <= {acc_addr[CFG_ADDR_W-1:2], 2'b00};
       cfg_wdata_r <= wdata_r;
@@ -368,7 +369,7 @@ module tbr_regs_axil
 
   a_cfg_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !cfg_valid_r || ((cfg_unit_r != '0) && (cfg_unit_r <= WIN_LAST)));
+    !cfg_valid_r || (cfg_unit_r <= WIN_LAST));
 
 `ifndef FORMAL
   // master side of the handshakes: a valid is held until its ready

@@ -70,7 +70,8 @@ module tbr_regs_ring
   logic         [    PTR_W-1:0]       idle_ptr_r;
   logic         [    PTR_W-1:0]       wr_ptr_r;
   logic         [    PTR_W-1:0]       idle_used_r;
-  logic         [    PTR_W-1:0]       wr_used_r;
+  logic         [    PTR_W-1:0]       wr_base_r;
+  logic                               wr_inc_r;
 
   // data write stage
   logic                               wq_valid_r;
@@ -155,6 +156,7 @@ module tbr_regs_ring
   logic [ PTR_W-1:0] idle_next;
   logic [ PTR_W-1:0] wr_next;
   logic              idle_fits;
+  logic [ PTR_W-1:0] wr_used_r;
   logic              wr_fits;
   logic              idle_below;
   logic              wr_below;
@@ -170,6 +172,7 @@ module tbr_regs_ring
   assign idle_next  = idle_ptr_r + 1'b1;
   assign wr_next    = wr_ptr_r + 1'b1;
   assign idle_fits  = !idle_used_r[ADDR_W];
+  assign wr_used_r  = wr_base_r + PTR_W'(wr_inc_r);
   assign wr_fits    = !wr_used_r[ADDR_W];
   assign idle_below = FILL_W'(idle_used_r) < i_headroom;
   assign wr_below   = FILL_W'(wr_used_r) < i_headroom;
@@ -351,40 +354,50 @@ module tbr_regs_ring
   assign end_sel  = prp ? end_prp_r : end_plain_r;
   assign end4_sel = prp ? end4_prp_r : end4_plain_r;
 
-  // Distances after this cycle's pointer updates and release. The release is
-  // taken out of every candidate before the frame events choose one, so no
-  // adder follows the choice.
+  // Distances after this cycle's pointer updates and release. The distance of
+  // the write position is kept as a base and a pending increment of one word,
+  // and the release is taken out of every candidate before the frame events
+  // choose one, so no adder follows the choice.
   logic [PTR_W-1:0] idle_after;
   logic [PTR_W-1:0] wr_after;
-  logic [PTR_W-1:0] idle_step;
-  logic [PTR_W-1:0] wr_step;
   logic [PTR_W-1:0] end4_after;
-  logic [PTR_W-1:0] wr_used_nxt;
+  logic [PTR_W-1:0] wr_base_nxt;
+  logic             wr_inc_nxt;
   logic [PTR_W-1:0] idle_used_nxt;
 
   assign idle_after = idle_used_r - PTR_W'(i_release);
   assign wr_after   = wr_used_r - PTR_W'(i_release);
-  assign idle_step  = i_release ? idle_used_r : idle_used_r + 1'b1;
-  assign wr_step    = i_release ? wr_used_r : wr_used_r + 1'b1;
   assign end4_after = end4_sel - rel_ptr_r - PTR_W'(i_release);
 
   always_comb begin
-    wr_used_nxt = wr_after;
-    if (word_write) wr_used_nxt = word_sof ? idle_step : wr_step;
-    else if (word_sof && !pend_r) wr_used_nxt = idle_after;
-    if (end_now && !keep && owner_now) wr_used_nxt = idle_after;
-    if (reject_now) wr_used_nxt = idle_after;
-    if (commit_go) wr_used_nxt = end4_after;
+    wr_base_nxt = wr_after;
+    wr_inc_nxt  = 1'b0;
+    if (word_write) begin
+      wr_base_nxt = word_sof ? idle_after : wr_after;
+      wr_inc_nxt  = 1'b1;
+    end else if (word_sof && !pend_r) begin
+      wr_base_nxt = idle_after;
+    end
+    if ((end_now && !keep && owner_now) || reject_now) begin
+      wr_base_nxt = idle_after;
+      wr_inc_nxt  = 1'b0;
+    end
+    if (commit_go) begin
+      wr_base_nxt = end4_after;
+      wr_inc_nxt  = 1'b0;
+    end
     idle_used_nxt = commit_go ? end4_after : idle_after;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_used_r <= HDR_SPAN;
-      wr_used_r   <= HDR_SPAN;
+      wr_base_r   <= HDR_SPAN;
+      wr_inc_r    <= 1'b0;
     end else begin
       idle_used_r <= idle_used_nxt;
-      wr_used_r   <= wr_used_nxt;
+      wr_base_r   <= wr_base_nxt;
+      wr_inc_r    <= wr_inc_nxt;
     end
   end
 
@@ -676,9 +689,12 @@ module tbr_regs_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (end_now && good && in_frame_r) |-> (cls_for_frame || cls_seen_r));
 
-  // the request follows the frame-end record by exactly one cycle
+  // The request follows the frame-end record by exactly one cycle. A record
+  // in the last cycle of a reset is ignored, and the reset is sampled here
+  // because the disable sees it released already.
   a_req_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end.valid |=> o_dd_req.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_end.valid && i_rst_n) |=> o_dd_req.valid);
 
   a_req_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dd_req.valid |-> $past(i_end.valid));
