@@ -1130,6 +1130,7 @@ module tb_regs;
       "rx_reset":    test_rx_reset();
       "rx_wrap":     test_rx_wrap();
       "rx_regs":     test_rx_regs();
+      "count_clear": test_count_clear();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);

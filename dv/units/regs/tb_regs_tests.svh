@@ -754,3 +754,74 @@ task automatic test_rx_regs();
   check_quiet_status();
   report_traffic();
 endtask
+
+// ===========================================================================
+// Counter clears against frame ends in nearby cycles
+// ===========================================================================
+
+// A frame end at cycle E is counted in cycle E + 1 and read from E + 2. A
+// clear acts in the cycle before bvalid rises, so a clear in cycle E + 1 or
+// earlier leaves the frame counted and a later one clears it.
+task automatic test_count_clear();
+  rx_frame        frame;
+  logic    [31:0] value;
+  longint         end_cycle;
+  longint         clear_cycle;
+  int             same_cycle;
+  int             kept;
+  int             cleared;
+  bit             watching;
+  bit             bvalid_before;
+
+  dd_reject_pct = 0;
+  word_gap      = 0;
+  frame_gap_min = 4;
+  frame_gap_max = 4;
+  axi_delay_max = 0;
+  tready_pct    = 100;
+  do_reset(4);
+  repeat (2) @(posedge clk);
+
+  watching      = 1'b1;
+  bvalid_before = 1'b0;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (rx_end[PORT_A].valid) end_cycle = cycle;
+      if (bvalid && !bvalid_before) clear_cycle = cycle - 1;
+      bvalid_before = bvalid;
+    end
+  join_none
+
+  same_cycle = 0;
+  kept       = 0;
+  cleared    = 0;
+  for (int trial = 0; trial < 48; trial++) begin
+    frame = plain_frame(PORT_A, 64, 1'b0);
+    frame_q[PORT_A].push_back(frame);
+    do @(posedge clk); while (!(rx_word[PORT_A].valid && rx_word[PORT_A].sof));
+    repeat (4 + trial % 24) @(posedge clk);
+    wr_check(A_COUNT_A, 32'h0, AXI_RESP_OKAY, "RX_GOOD_A clear");
+    wait_idle(5_000);
+    if (clear_cycle == end_cycle + 1) same_cycle++;
+    if (clear_cycle <= end_cycle + 1) begin
+      kept++;
+      m_count[PORT_A][C_GOOD] = 1;
+    end else begin
+      cleared++;
+      m_count[PORT_A][C_GOOD] = 0;
+    end
+    rd_check(A_COUNT_A, 32'(m_count[PORT_A][C_GOOD]), AXI_RESP_OKAY, $sformatf(
+             "RX_GOOD_A with its clear %0d cycles after the frame end", clear_cycle - end_cycle));
+  end
+  watching = 1'b0;
+  check(same_cycle > 0 && kept > same_cycle && cleared > 0, $sformatf(
+        "clear timing not covered: %0d in the counting cycle, %0d kept, %0d cleared",
+        same_cycle,
+        kept,
+        cleared
+        ));
+  $display("count clear: %0d in the counting cycle, %0d kept, %0d cleared", same_cycle, kept,
+           cleared);
+  check_counters();
+endtask
