@@ -113,17 +113,21 @@ of an access depends on its window (address bits [19:16]) as listed below.
      - SLVERR; nothing is written or forwarded
    * - window 0, implemented address
      - OKAY; executed by ``tbr_regs``
+   * - window 0, write of an RO register
+     - SLVERR; nothing is written
    * - window 0, unimplemented address
      - SLVERR; a read returns zero and a write changes nothing
    * - window 1 to 6
      - forwarded on the configuration bus; OKAY, or SLVERR when the unit
        answers with ``err``, in which case read data is zero
 
-Address bits [1:0] are ignored. A window-0 access and the error cases above
-execute in one cycle. When the executor is idle, the response (``bvalid`` or
-``rvalid``) therefore rises two cycles after the cycle of the last address or
-data handshake of the access. A register write is visible from the cycle in
-which ``bvalid`` rises.
+Address bits [1:0] are ignored. The error cases above (DECERR and a partial
+``wstrb``) execute in one cycle. When the executor is idle, their response
+(``bvalid`` or ``rvalid``) therefore rises two cycles after the cycle of the
+last address or data handshake of the access. A window-0 access is registered
+like a forwarded access and executed in the cycle after it starts, so its
+response rises three cycles after that handshake. A register write is visible
+from the cycle in which ``bvalid`` rises.
 
 A forwarded access raises ``valid`` of the unit's ``o_cfg`` element one cycle
 after the access starts, with ``write``, ``addr`` (bits [15:0] of the AXI
@@ -245,7 +249,7 @@ unimplemented. Bits not listed read as zero and ignore writes.
      - 0x0000_0000
      - twelve counters, table below
 
-A write to an RO register is answered OKAY and changes nothing. W1C bits are
+A write to an RO register is answered SLVERR and changes nothing. W1C bits are
 cleared by writing one and are unchanged by writing zero. WC registers are
 cleared by a write of any value.
 

@@ -6,7 +6,7 @@
 // Register map
 // ===========================================================================
 
-int unsigned reg_map[string];
+`include "tbr_prp_tb_regs_map.svh"
 
 string rx_counter_names[12] = '{
     "RX_GOOD",
@@ -24,143 +24,6 @@ string rx_counter_names[12] = '{
 };
 
 string dd_counter_names[5] = '{"DUPLICATE", "OUT_OF_WINDOW", "WRONG_LAN", "TABLE_FULL", "NODE_NEW"};
-
-function automatic void define_registers();
-  // registers and host receive buffer, window 0
-  reg_map["ID"]            = 'h0_0000;
-  reg_map["VERSION"]       = 'h0_0004;
-  reg_map["SCRATCH"]       = 'h0_0008;
-  reg_map["IRQ_STATUS"]    = 'h0_0010;
-  reg_map["IRQ_ENABLE"]    = 'h0_0014;
-  reg_map["RX_HEADROOM"]   = 'h0_0018;
-  reg_map["RING_STATUS_A"] = 'h0_0020;
-  reg_map["RING_STATUS_B"] = 'h0_0024;
-  reg_map["PHY_DELAY_A"]   = 'h0_0030;
-  reg_map["PHY_DELAY_B"]   = 'h0_0034;
-  reg_map["TS_A_NS"]       = 'h0_0040;
-  reg_map["TS_A_SEC_LO"]   = 'h0_0044;
-  reg_map["TS_A_SEC_HI"]   = 'h0_0048;
-  reg_map["TS_B_NS"]       = 'h0_0050;
-  reg_map["TS_B_SEC_LO"]   = 'h0_0054;
-  reg_map["TS_B_SEC_HI"]   = 'h0_0058;
-  foreach (rx_counter_names[index]) begin
-    reg_map[{rx_counter_names[index], "_A"}] = 'h0_0100 + 4 * index;
-    reg_map[{rx_counter_names[index], "_B"}] = 'h0_0180 + 4 * index;
-  end
-
-  // duplicate discard, window 3
-  reg_map["DD.CTRL"]            = 'h3_0000;
-  reg_map["DD.FORGET"]          = 'h3_0004;
-  reg_map["DD.STASH_USED"]      = 'h3_0008;
-  reg_map["DD.DUPLICATE"]       = 'h3_0010;
-  reg_map["DD.OUT_OF_WINDOW"]   = 'h3_0014;
-  reg_map["DD.WRONG_LAN"]       = 'h3_0018;
-  reg_map["DD.TABLE_FULL"]      = 'h3_001C;
-  reg_map["DD.NODE_NEW"]        = 'h3_0020;
-  reg_map["DD.AGED_OUT"]        = 'h3_0024;
-
-  // subscription supervision, window 4
-  reg_map["SUB.GSUB_INFO"]      = 'h4_0000;
-  reg_map["SUB.GSUB_NOW_US"]    = 'h4_0004;
-  reg_map["SUB.EVQ_STATUS"]     = 'h4_0010;
-  reg_map["SUB.EVQ_ENTRY0"]     = 'h4_0014;
-  reg_map["SUB.EVQ_ENTRY1"]     = 'h4_0018;
-  reg_map["SUB.EVQ_ENTRY2"]     = 'h4_001C;
-  reg_map["SUB.EVQ_ENTRY3"]     = 'h4_0020;
-  reg_map["SUB.CNT_MALFORMED"]  = 'h4_0040;
-  reg_map["SUB.CNT_CUTOFF"]     = 'h4_0044;
-  reg_map["SUB.CNT_OUT_OF_SEQ"] = 'h4_0048;
-  reg_map["SUB.CNT_EXPIRED"]    = 'h4_004C;
-  reg_map["SUB.CNT_OVERRUN"]    = 'h4_0050;
-  reg_map["SUB.STG_CONFIG"]     = 'h4_0100;
-  reg_map["SUB.STG_TAGS"]       = 'h4_0104;
-  reg_map["SUB.STG_MEMBER0"]    = 'h4_0140;
-  reg_map["SUB.SUB_COMMAND"]    = 'h4_0180;
-  reg_map["SUB.SUB_STATUS0"]    = 'h4_1000;
-
-  // publication scheduler, window 5
-  reg_map["PUB.LEAD"]           = 'h5_0000;
-  reg_map["PUB.UTC_OFFSET"]     = 'h5_0008;
-  reg_map["PUB.QUALITY"]        = 'h5_000C;
-  reg_map["PUB.EVENTS"]         = 'h5_0010;
-  reg_map["PUB.DISPATCHES"]     = 'h5_0014;
-  reg_map["PUB.WITHDRAWALS"]    = 'h5_0018;
-  reg_map["PUB.STG_LANS"]       = 'h5_0100;
-  reg_map["PUB.STG_T_MIN_LO"]   = 'h5_0104;
-  reg_map["PUB.STG_T_MIN_HI"]   = 'h5_0108;
-  reg_map["PUB.STG_T_MAX_LO"]   = 'h5_010C;
-  reg_map["PUB.STG_T_MAX_HI"]   = 'h5_0110;
-  reg_map["PUB.STG_TAL_MULT"]   = 'h5_0114;
-  reg_map["PUB.STG_OFF_A"]      = 'h5_0118;
-  reg_map["PUB.STG_OFF_B"]      = 'h5_011C;
-  reg_map["PUB.STG_LENGTH"]     = 'h5_0120;
-  reg_map["PUB.STG_TRIP"]       = 'h5_0124;
-  reg_map["PUB.STG_ST_NUM"]     = 'h5_0128;
-  reg_map["PUB.STG_SQ_NUM"]     = 'h5_012C;
-  reg_map["PUB.RESUME"]         = 'h5_0210;
-  reg_map["PUB.PRESET"]         = 'h5_0214;
-  reg_map["PUB.COMMIT"]         = 'h5_0200;
-  reg_map["PUB.ENABLE"]         = 'h5_0204;
-  reg_map["PUB.DISABLE"]        = 'h5_0208;
-  reg_map["PUB.EVENT"]          = 'h5_020C;
-
-  // transmit path, window 6
-  reg_map["TX.LAN_CTRL"]        = 'h6_0000;
-  reg_map["TX.LAN_STATUS"]      = 'h6_0004;
-  reg_map["TX.PHY_DELAY_A"]     = 'h6_0008;
-  reg_map["TX.PHY_DELAY_B"]     = 'h6_000C;
-  reg_map["TX.IRQ_STATUS"]      = 'h6_0010;
-  reg_map["TX.TPL_COMMIT"]      = 'h6_0020;
-  reg_map["TX.TPL_STATUS"]      = 'h6_0024;
-  reg_map["TX.TX_FRAMES_A"]     = 'h6_0040;
-  reg_map["TX.TX_FRAMES_B"]     = 'h6_0044;
-  reg_map["TX.FRAGMENTS_A"]     = 'h6_0048;
-  reg_map["TX.FRAGMENTS_B"]     = 'h6_004C;
-  reg_map["TX.UNDERRUNS_A"]     = 'h6_0050;
-  reg_map["TX.UNDERRUNS_B"]     = 'h6_0054;
-  reg_map["TX.HOST_ERRORS"]     = 'h6_0058;
-  reg_map["TX.HOST_DISCARDS"]   = 'h6_005C;
-  reg_map["TX.HOST_FRAMES"]     = 'h6_0068;
-  reg_map["TX.DISPATCHES"]      = 'h6_006C;
-  reg_map["TX.TS_A_TAG"]        = 'h6_0080;
-  reg_map["TX.TS_A_NS"]         = 'h6_0084;
-  reg_map["TX.TS_A_SEC_LO"]     = 'h6_0088;
-  reg_map["TX.TS_B_TAG"]        = 'h6_0090;
-  reg_map["TX.TS_B_NS"]         = 'h6_0094;
-  reg_map["TX.TS_B_SEC_LO"]     = 'h6_0098;
-  reg_map["TX.TPL_STAGE"]       = 'h6_1000;
-
-  // time base, window 1
-  reg_map["CLK.RATE_FRAC"]      = 'h1_0000;
-  reg_map["CLK.RATE_NS"]        = 'h1_0004;
-  reg_map["CLK.STEP_NS"]        = 'h1_0008;
-  reg_map["CLK.SET_SEC_LO"]     = 'h1_0010;
-  reg_map["CLK.SET_SEC_HI"]     = 'h1_0014;
-  reg_map["CLK.SET_NS"]         = 'h1_0018;
-  reg_map["CLK.PTP_FRAC"]       = 'h1_0020;
-  reg_map["CLK.PTP_NS"]         = 'h1_0024;
-  reg_map["CLK.PTP_SEC_LO"]     = 'h1_0028;
-  reg_map["CLK.PTP_SEC_HI"]     = 'h1_002C;
-  reg_map["CLK.MONO_FRAC"]      = 'h1_0030;
-  reg_map["CLK.MONO_NS_LO"]     = 'h1_0034;
-  reg_map["CLK.MONO_NS_HI"]     = 'h1_0038;
-
-  // classification, window 2
-  reg_map["CLS.KEY0"]           = 'h2_0000;
-  reg_map["CLS.KEY1"]           = 'h2_0004;
-  reg_map["CLS.KEY2"]           = 'h2_0008;
-  reg_map["CLS.KEY3"]           = 'h2_000C;
-  reg_map["CLS.MASK0"]          = 'h2_0010;
-  reg_map["CLS.MASK1"]          = 'h2_0014;
-  reg_map["CLS.MASK2"]          = 'h2_0018;
-  reg_map["CLS.MASK3"]          = 'h2_001C;
-  reg_map["CLS.RESULT"]         = 'h2_0020;
-  reg_map["CLS.COMMAND"]        = 'h2_0030;
-  reg_map["CLS.HIT_COUNT"]      = 'h2_0040;
-  reg_map["CLS.MISS_COUNT"]     = 'h2_0044;
-  reg_map["CLS.SUB_COUNT"]      = 'h2_0048;
-  reg_map["CLS.DROP_COUNT"]     = 'h2_004C;
-endfunction
 
 function automatic logic [19:0] reg_address(string name);
   if (!reg_map.exists(name)) $fatal(1, "no register named %s", name);
@@ -450,4 +313,128 @@ task automatic check_sub_counters();
   reg_expect("SUB.CNT_OUT_OF_SEQ", model.supervision.counted("CNT_OUT_OF_SEQ"));
   reg_expect("SUB.CNT_EXPIRED", model.supervision.counted("CNT_EXPIRED"));
   reg_expect("SUB.CNT_OVERRUN", 0);
+endtask
+
+// ===========================================================================
+// Register map test
+// ===========================================================================
+
+task automatic run_regs_test(string name);
+  case (name)
+    "regs_map": test_regs_map();
+    default:    $fatal(1, "no test named %s", name);
+  endcase
+endtask
+
+function automatic int unsigned reg_window(string name);
+  return reg_map[name] >> 16;
+endfunction
+
+// address of instance 'index' of a register, indexed or not
+function automatic logic [19:0] reg_instance(string name, int index);
+  return 20'(reg_map[name] + (reg_stride.exists(name) ? index * reg_stride[name] : 0));
+endfunction
+
+function automatic int reg_last(string name);
+  return reg_count.exists(name) ? reg_count[name] - 1 : 0;
+endfunction
+
+function automatic bit reg_mapped(logic [19:0] address);
+  foreach (reg_access[name]) begin
+    for (int index = 0; index <= reg_last(name); index++) begin
+      if (reg_instance(name, index) == address) return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// every register with a stated reset value reads it, first and last instance
+task automatic check_reset_values(string when);
+  logic [31:0] value;
+  int          step;
+  foreach (reg_reset[name]) begin
+    if (reg_access[name] == "WO") continue;
+    step = reg_last(name) > 0 ? reg_last(name) : 1;
+    for (int index = 0; index <= reg_last(name); index += step) begin
+      axil_read(reg_instance(name, index), value);
+      check(value == reg_reset[name], $sformatf(
+            "%s: %s[%0d] reads %08x, reset value %08x", when, name, index, value, reg_reset[name]));
+    end
+  end
+endtask
+
+task automatic test_regs_map();
+  logic [31:0] value;
+  logic [31:0] first;
+  logic [19:0] address;
+  logic [19:0] probes      [ $];
+  int          unmapped;
+  int          high_offsets[];
+  logic [ 1:0] want;
+
+  high_offsets = '{'h0FFC, 'h1200, 'h1800, 'h1030, 'h1068, 'h2FB0, 'h3000, 'h8000, 'hFFFC};
+
+  check_counters_at_end = 1;
+  check_reset_values("after power-on reset");
+
+  // read-only registers refuse writes and keep their value
+  foreach (reg_access[name]) begin
+    if (reg_access[name] != "RO") continue;
+    axil_write(reg_instance(name, 0), 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+  end
+  check_reset_values("after writes of read-only registers");
+
+  // write-only registers read zero, and window 5 refuses the read
+  foreach (reg_access[name]) begin
+    if (reg_access[name] != "WO") continue;
+    want = reg_window(name) == 5 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    axil_read(reg_instance(name, 0), value, want);
+    check(value == 0, $sformatf("write-only %s reads %08x", name, value));
+  end
+
+  // unimplemented addresses of every window: the low registers, the ends of
+  // the indexed blocks and the top of the window
+  for (int window = 0; window < 7; window++) begin
+    for (int offset = 0; offset < 'h300; offset += 4) begin
+      probes.push_back(20'(window * 'h10000 + offset));
+    end
+    foreach (high_offsets[slot]) probes.push_back(20'(window * 'h10000 + high_offsets[slot]));
+  end
+  unmapped = 0;
+  foreach (probes[slot]) begin
+    address = probes[slot];
+    if (reg_mapped(address)) continue;
+    unmapped++;
+    axil_read(address, value, AXI_RESP_SLVERR);
+    check(value == 0, $sformatf("unimplemented %05x reads %08x", address, value));
+    axil_write(address, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+  end
+  check(unmapped > 600, $sformatf("only %0d unimplemented addresses probed", unmapped));
+  check_reset_values("after writes of unimplemented addresses");
+
+  // reserved windows
+  for (int window = 7; window < 16; window++) begin
+    axil_read(20'(window * 'h10000 + 'h10), value, AXI_RESP_DECERR);
+    check(value == 0, $sformatf("reserved window %0d reads %08x", window, value));
+    axil_write(20'(window * 'h10000 + 'h10), 32'hFFFF_FFFF, AXI_RESP_DECERR);
+  end
+
+  // the snapshot words of the time base hold one capture until the next
+  reg_read("CLK.PTP_FRAC", first);
+  reg_read("CLK.PTP_NS", first);
+  wait_ns(500.0);
+  reg_read("CLK.PTP_NS", value);
+  check(value == first, $sformatf("PTP_NS moved from %08x to %08x uncaptured", first, value));
+  reg_read("CLK.MONO_FRAC", value);
+  reg_read("CLK.PTP_NS", value);
+  check(value != first, "PTP_NS unchanged by a new capture 500 ns later");
+
+  // every register that can be written takes a value, and a core reset
+  // returns all of them
+  foreach (reg_reset[name]) begin
+    if (reg_access[name] != "RW") continue;
+    axil_write(reg_instance(name, 0), reg_reset[name] ^ 32'h1);
+  end
+  core_reset(4, 0);
+  check_reset_values("after a core reset");
 endtask

@@ -5,6 +5,7 @@
 module tbr_regs_file
   import tbr_pkg::*;
   import tbr_regs_pkg::*;
+  import tbr_regs_map_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,13 +42,14 @@ module tbr_regs_file
   logic                 count_port;
   logic [CNT_IDX_W-1:0] count_idx;
   logic                 known;
+  logic                 read_only;
   logic                 do_write;
   logic                 do_read;
 
-  assign is_count   = ((i_loc_addr[15:7] == REG_COUNT_A[15:7]) ||
-                       (i_loc_addr[15:7] == REG_COUNT_B[15:7])) &&
+  assign is_count   = ((i_loc_addr[15:7] == REG_RX_GOOD_A[15:7]) ||
+                       (i_loc_addr[15:7] == REG_RX_GOOD_B[15:7])) &&
                       (32'(i_loc_addr[6:2]) < COUNT_N);
-  assign count_port = i_loc_addr[7] == REG_COUNT_B[7];
+  assign count_port = i_loc_addr[7] == REG_RX_GOOD_B[7];
   assign count_idx = i_loc_addr[6:2];
 
   always_comb begin
@@ -61,8 +63,19 @@ module tbr_regs_file
     endcase
   end
 
-  assign o_loc_err = !known;
-  assign do_write  = i_loc_valid && i_loc_write && known;
+  // a write of a read-only register is refused like an unimplemented one
+  always_comb begin
+    case (i_loc_addr)
+      REG_ID, REG_VERSION, REG_RING_STATUS_A, REG_RING_STATUS_B,
+      REG_TS_A_NS, REG_TS_A_SEC_LO, REG_TS_A_SEC_HI,
+      REG_TS_B_NS, REG_TS_B_SEC_LO, REG_TS_B_SEC_HI:
+      read_only = 1'b1;
+      default: read_only = 1'b0;
+    endcase
+  end
+
+  assign o_loc_err = !known || (i_loc_write && read_only);
+  assign do_write  = i_loc_valid && i_loc_write && known && !read_only;
   assign do_read   = i_loc_valid && !i_loc_write && known;
 
   // ===========================================================================
@@ -168,6 +181,7 @@ module tbr_regs_file
 
   logic [PORT_N-1:0][COUNT_N-1:0][31:0] count_r;
   logic [PORT_N-1:0][COUNT_N-1:0]       count_clear;
+  logic [PORT_N-1:0][COUNT_N-1:0][31:0] count_nxt;
 
   always_comb begin
     for (int port = 0; port < PORT_N; port++) begin
@@ -178,16 +192,27 @@ module tbr_regs_file
     end
   end
 
+  // The increment is formed from the counter alone and the clear picks last,
+  // so the decode of an AXI write only drives the final select.
+  always_comb begin
+    for (int port = 0; port < PORT_N; port++) begin
+      for (int idx = 0; idx < COUNT_N; idx++) begin
+        logic [31:0] counted;
+        counted = count_r[port][idx];
+        if (i_count[port][idx] && (count_r[port][idx] != '1)) counted = count_r[port][idx] + 1'b1;
+        if (count_clear[port][idx]) count_nxt[port][idx] = 32'(i_count[port][idx]);
+        else count_nxt[port][idx] = counted;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
       for (int port = 0; port < PORT_N; port++) begin
         for (int idx = 0; idx < COUNT_N; idx++) begin
-          logic [31:0] base;
-          base = count_clear[port][idx] ? 32'b0 : count_r[port][idx];
-          if (i_count[port][idx] && (base != '1)) count_r[port][idx] <= base + 1'b1;
-          else count_r[port][idx] <= base;
+          count_r[port][idx] <= count_nxt[port][idx];
         end
       end
     end
@@ -235,6 +260,16 @@ module tbr_regs_file
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // a drop sets RX_DROP even in the cycle of a clearing write
+  a_drop_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_event |=> rx_drop_r);
+
+  // o_irq follows the enabled status bits by one cycle
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (o_irq == $past(
+      |(irq_status & irq_enable_r)
+  )));
+
   // an unimplemented address is never written
   a_err_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

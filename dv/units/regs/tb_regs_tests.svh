@@ -103,10 +103,10 @@ task automatic test_axil();
   // identification and read-only registers
   rd_check(A_ID, 32'h5442_5250, AXI_RESP_OKAY, "ID");
   rd_check(A_VERSION, 32'h0001_0000, AXI_RESP_OKAY, "VERSION");
-  wr_check(A_ID, 32'h1234_5678, AXI_RESP_OKAY, "ID is read-only");
+  wr_check(A_ID, 32'h1234_5678, AXI_RESP_SLVERR, "ID is read-only");
   rd_check(A_ID, 32'h5442_5250, AXI_RESP_OKAY, "ID after write");
   rd_check(A_RING_STATUS_A, 32'h0, AXI_RESP_OKAY, "ring A idle");
-  wr_check(A_RING_STATUS_B, 32'hFFFF_FFFF, AXI_RESP_OKAY, "ring status is read-only");
+  wr_check(A_RING_STATUS_B, 32'hFFFF_FFFF, AXI_RESP_SLVERR, "ring status is read-only");
   rd_check(A_RING_STATUS_B, 32'h0, AXI_RESP_OKAY, "ring B idle");
   rd_check(A_TS_A_NS, 32'h0, AXI_RESP_OKAY, "no time stamp yet");
   rd_check(A_TS_A_SEC_HI, 32'h0, AXI_RESP_OKAY, "no time stamp yet");
@@ -731,7 +731,7 @@ task automatic test_rx_regs();
   frame_q[PORT_A].push_back(frame);
   send_and_settle(20);
   rd_check(A_TS_A_SEC_LO, first.ts.sec[31:0], AXI_RESP_OKAY, "TS_A_SEC_LO snapshot");
-  wr_check(A_TS_A_NS, 32'h0, AXI_RESP_OKAY, "TS_A_NS is read-only");
+  wr_check(A_TS_A_NS, 32'h0, AXI_RESP_SLVERR, "TS_A_NS is read-only");
   rd_check(A_TS_A_SEC_HI, 32'(first.ts.sec[47:32]), AXI_RESP_OKAY, "TS_A_SEC_HI snapshot");
   rd_check(A_TS_A_NS, {2'b10, frame.ts.ns}, AXI_RESP_OKAY, "TS_A_NS new");
   rd_check(A_TS_A_SEC_LO, frame.ts.sec[31:0], AXI_RESP_OKAY, "TS_A_SEC_LO new");
@@ -753,4 +753,75 @@ task automatic test_rx_regs();
   check_counters();
   check_quiet_status();
   report_traffic();
+endtask
+
+// ===========================================================================
+// Counter clears against frame ends in nearby cycles
+// ===========================================================================
+
+// A frame end at cycle E is counted in cycle E + 1 and read from E + 2. A
+// clear acts in the cycle before bvalid rises, so a clear in cycle E + 1 or
+// earlier leaves the frame counted and a later one clears it.
+task automatic test_count_clear();
+  rx_frame        frame;
+  logic    [31:0] value;
+  longint         end_cycle;
+  longint         clear_cycle;
+  int             same_cycle;
+  int             kept;
+  int             cleared;
+  bit             watching;
+  bit             bvalid_before;
+
+  dd_reject_pct = 0;
+  word_gap      = 0;
+  frame_gap_min = 4;
+  frame_gap_max = 4;
+  axi_delay_max = 0;
+  tready_pct    = 100;
+  do_reset(4);
+  repeat (2) @(posedge clk);
+
+  watching      = 1'b1;
+  bvalid_before = 1'b0;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (rx_end[PORT_A].valid) end_cycle = cycle;
+      if (bvalid && !bvalid_before) clear_cycle = cycle - 1;
+      bvalid_before = bvalid;
+    end
+  join_none
+
+  same_cycle = 0;
+  kept       = 0;
+  cleared    = 0;
+  for (int trial = 0; trial < 48; trial++) begin
+    frame = plain_frame(PORT_A, 64, 1'b0);
+    frame_q[PORT_A].push_back(frame);
+    do @(posedge clk); while (!(rx_word[PORT_A].valid && rx_word[PORT_A].sof));
+    repeat (4 + trial % 24) @(posedge clk);
+    wr_check(A_COUNT_A, 32'h0, AXI_RESP_OKAY, "RX_GOOD_A clear");
+    wait_idle(5_000);
+    if (clear_cycle == end_cycle + 1) same_cycle++;
+    if (clear_cycle <= end_cycle + 1) begin
+      kept++;
+      m_count[PORT_A][C_GOOD] = 1;
+    end else begin
+      cleared++;
+      m_count[PORT_A][C_GOOD] = 0;
+    end
+    rd_check(A_COUNT_A, 32'(m_count[PORT_A][C_GOOD]), AXI_RESP_OKAY, $sformatf(
+             "RX_GOOD_A with its clear %0d cycles after the frame end", clear_cycle - end_cycle));
+  end
+  watching = 1'b0;
+  check(same_cycle > 0 && kept > same_cycle && cleared > 0, $sformatf(
+        "clear timing not covered: %0d in the counting cycle, %0d kept, %0d cleared",
+        same_cycle,
+        kept,
+        cleared
+        ));
+  $display("count clear: %0d in the counting cycle, %0d kept, %0d cleared", same_cycle, kept,
+           cleared);
+  check_counters();
 endtask
