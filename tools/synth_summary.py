@@ -5,10 +5,9 @@
 """Read the reports that tools/synth.tcl leaves in one folder per run.
 
 --check DIR       check one run: every report is there and parses, no clock
-                  was given up (FLOW-042), and the layout estimate (FLOW-040)
-                  meets the clocks. Slack at ideal clocks is printed; it is
-                  no verdict, as FLOW-040 alone counts wires, the clock tree
-                  and port buffers.
+                  was given up (FLOW-042), and no endpoint has negative slack
+                  at the slow corner. The layout estimate (FLOW-040) is
+                  printed but decides nothing: a run passes on its endpoints.
 --write FILE ROOT write the summary of every run below ROOT into FILE.
 """
 
@@ -197,6 +196,22 @@ def read_run(folder):
 # Check of one run
 # -----------------------------------------------------------------------------
 
+def failures(run):
+    """Reasons the run fails, empty when it passes."""
+    reasons = []
+    for line in run["given_up"]:
+        reasons.append(f"clock given up: {line.strip()}")
+    for line in run["errors"]:
+        reasons.append(line.strip())
+    for clock, worst in run["clocks"].items():
+        if worst is not None and worst["slack"] < 0:
+            reasons.append(f"{clock} worst slack {worst['slack']:.1f} ps")
+    if run["negative"]:
+        reasons.append(f"{len(run['negative'])} endpoints with negative slack, worst "
+                       f"{min(slack for _, _, slack in run['negative']):.1f} ps")
+    return reasons
+
+
 def check(folder):
     try:
         run = read_run(folder)
@@ -213,24 +228,15 @@ def check(folder):
         if worst is None:
             print(f"  {clock}: no path")
             continue
-        verdict = "met" if worst["slack"] >= 0 else "negative at ideal clocks"
+        verdict = "met" if worst["slack"] >= 0 else "negative"
         print(f"  {clock}: worst slack {worst['slack']:.1f} ps ({verdict}) "
               f"{worst['start']} -> {worst['end']}")
-    if run["negative"]:
-        print(f"  {len(run['negative'])} endpoints negative at ideal clocks, worst "
-              f"{min(slack for _, _, slack in run['negative']):.1f} ps")
     estimate = run["estimate"]
-    print(f"  layout estimate: {estimate['spare']} ps to spare on the tightest clock"
-          + (f", some {estimate['headroom']} ps for a speed build" if "headroom" in estimate
-             else ""))
-    if estimate["spare"] < 0:
-        print("  FAIL the layout estimate misses the clock")
-        status = 1
-    for line in run["given_up"]:
-        print(f"  FAIL clock given up: {line}")
-        status = 1
-    for line in run["errors"]:
-        print(f"  FAIL {line}")
+    print(f"  layout estimate (no verdict): {estimate['spare']} ps to spare on the tightest"
+          " clock" + (f", some {estimate['headroom']} ps for a speed build"
+                      if "headroom" in estimate else ""))
+    for reason in failures(run):
+        print(f"  FAIL {reason}")
         status = 1
     if run["macros"]:
         print("  macros: " + ", ".join(f"{name} x{count}" for name, count in
@@ -282,27 +288,33 @@ def write(summary, root):
              "at a core clock of 1,739 ps (575 MHz) and GMII clocks of 8,000 ps.",
              "Each run reads the committed sources of the commit in its row.",
              "Slack is in ps and area in square micrometres.", "",
-             "A run passes when the layout estimate meets every clock. An endpoint that",
-             "is negative only at ideal clocks is listed in the timing tables and is no",
-             "failure of the run, because that timing leaves out the clock tree at the",
-             "ports and the buffering that layout adds.", ""]
+             "A run passes only when no endpoint has negative slack at the slow corner",
+             "with the clocks at these periods, and no clock was relaxed by synthesis.",
+             "The layout estimate is given for information and decides nothing. A run",
+             "whose clock was relaxed to cover one long path gives no estimate of the",
+             "stated clock, and a met estimate does not make up for a negative endpoint.",
+             ""]
 
     lines += ["1. Timing", "=========", ""]
-    lines += ["The layout estimate counts wires, the clock tree and port buffers, and",
-              "builds paths between registers 5% longer than the libraries say, as margin",
-              "for layout. It gives the slack of the tightest clock. The slack of each",
-              "capture clock below is timed with ideal clocks and wires by fan-out, so the",
-              "two figures differ.", ""]
+    lines += ["The slack of each endpoint is timed with ideal clocks and wires by",
+              "fan-out. The layout estimate counts wires, the clock tree and port buffers,",
+              "and builds paths between registers 5% longer than the libraries say, as",
+              "margin for layout. It gives the slack of the tightest clock, so the two",
+              "figures differ.", ""]
     rows = []
     for run in runs:
         estimate = run["estimate"]
-        rows.append([f"``{run['runtime']['target']}``", f"{estimate['spare']}",
-                     str(estimate.get("headroom", "not given")), len(run["negative"])])
-    lines += table("The table gives the layout estimate of each run, the time that a"
-                   " build for speed would have to spare by a guess without loads, and the"
-                   " number of endpoints with negative slack at ideal clocks.",
-                   ["Target", "Estimate slack", "Speed build spare", "Negative endpoints"],
-                   rows)
+        worst = [w["slack"] for w in run["clocks"].values() if w is not None]
+        rows.append([f"``{run['runtime']['target']}``",
+                     "fail" if failures(run) else "pass", len(run["negative"]),
+                     f"{min(worst):.1f}" if worst else "no path", f"{estimate['spare']}",
+                     str(estimate.get("headroom", "not given"))])
+    lines += table("The table gives the verdict of each run, its number of endpoints with"
+                   " negative slack and its worst slack, then the layout estimate and the"
+                   " time that a build for speed would have to spare by a guess without"
+                   " loads.",
+                   ["Target", "Verdict", "Negative endpoints", "Worst slack",
+                    "Estimate slack", "Speed build spare"], rows)
     rows = []
     for run in runs:
         for clock, worst in run["clocks"].items():
@@ -322,11 +334,11 @@ def write(summary, root):
             rows.append([f"``{run['runtime']['target']}``", f"``{start}`` to ``{end}``", count,
                          f"{worst:.1f}"])
     if rows:
-        lines += table("The table groups the endpoints that are negative at ideal clocks by"
-                       " register (bits folded), with their count and worst slack.",
+        lines += table("The table groups the endpoints with negative slack by register"
+                       " (bits folded), with their count and worst slack.",
                        ["Target", "Path", "Endpoints", "Worst slack"], rows)
     else:
-        lines += ["No endpoint is negative at ideal clocks.", ""]
+        lines += ["No endpoint has negative slack.", ""]
 
     lines += ["2. Cells and area", "=================", ""]
     rows = []
