@@ -26,8 +26,11 @@ module tbr_tx_exp_queue
     input  logic                  i_take,
     output logic                  o_found,
     output logic [EXP_DESC_W-1:0] o_entry,
-    output logic [  EXP_ADDR_W:0] o_entry_start,
-    output logic [    FLEN_W-1:0] o_entry_length,
+
+    // start and length of an entry taken in the cycle before
+    input  logic [EXP_DESC_W-1:0] i_pick,
+    output logic [  EXP_ADDR_W:0] o_pick_start,
+    output logic [    FLEN_W-1:0] o_pick_length,
 
     // occupancy
     output logic                o_full,
@@ -82,13 +85,17 @@ module tbr_tx_exp_queue
     end
   end
 
-  assign o_found        = |eligible;
-  assign o_entry        = head_idx + offset;
-  assign o_entry_start  = start_r[o_entry];
-  assign o_entry_length = length_r[o_entry];
-  assign o_tail         = tail_idx;
-  assign o_wr_ptr       = wr_ptr_r;
-  assign o_used_start   = empty ? wr_ptr_r : start_r[head_idx];
+  assign o_found       = |eligible;
+  assign o_entry       = head_idx + offset;
+  assign o_tail        = tail_idx;
+  assign o_wr_ptr      = wr_ptr_r;
+  assign o_used_start  = empty ? wr_ptr_r : start_r[head_idx];
+
+  // A taken entry is read by its index one cycle later, which keeps the choice
+  // out of the start and length paths. Its slot cannot be written again before
+  // that read, because a push only goes to a free tail slot.
+  assign o_pick_start  = start_r[i_pick];
+  assign o_pick_length = length_r[i_pick];
 
   // the taken entry and every stale entry ahead of it leave together
   always_comb begin

@@ -103,8 +103,8 @@ module tbr_tx_lane
   // express queue
   logic                       exp_found;
   logic      [EXP_DESC_W-1:0] exp_entry;
-  logic      [  EXP_ADDR_W:0] exp_entry_start;
-  logic      [    FLEN_W-1:0] exp_entry_length;
+  logic      [  EXP_ADDR_W:0] exp_pick_start;
+  logic      [    FLEN_W-1:0] exp_pick_length;
   logic                       exp_full;
   logic      [  EXP_ADDR_W:0] exp_used_start;
   logic      [  EXP_ADDR_W:0] exp_wr_ptr;
@@ -134,7 +134,6 @@ module tbr_tx_lane
   kind_e                      kind_r;
   logic      [EXP_DESC_W-1:0] cur_entry_r;
   logic      [  NRM_ADDR_W:0] cur_start_r;
-  logic      [    FLEN_W-1:0] exp_len_r;
   logic                       cur_rct_r;
   logic      [WORD_IDX_W-1:0] last_k_r;
   logic      [WORD_IDX_W-1:0] lanid_k_r;
@@ -226,24 +225,25 @@ module tbr_tx_lane
   // ===========================================================================
 
   tbr_tx_exp_queue u_exp_queue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (flush),
-      .i_push        (i_exp_push),
-      .i_push_length (i_exp_push_length),
-      .i_push_pub    (i_exp_push_pub),
-      .i_push_stale  (i_exp_push_stale),
-      .o_tail        (o_exp_tail),
-      .o_wr_ptr      (exp_wr_ptr),
-      .i_cancel_r    (i_cancel_r),
-      .o_cancel_hit  (o_cancel_hit),
-      .i_take        (exp_take),
-      .o_found       (exp_found),
-      .o_entry       (exp_entry),
-      .o_entry_start (exp_entry_start),
-      .o_entry_length(exp_entry_length),
-      .o_full        (exp_full),
-      .o_used_start  (exp_used_start)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (flush),
+      .i_push       (i_exp_push),
+      .i_push_length(i_exp_push_length),
+      .i_push_pub   (i_exp_push_pub),
+      .i_push_stale (i_exp_push_stale),
+      .o_tail       (o_exp_tail),
+      .o_wr_ptr     (exp_wr_ptr),
+      .i_cancel_r   (i_cancel_r),
+      .o_cancel_hit (o_cancel_hit),
+      .i_take       (exp_take),
+      .o_found      (exp_found),
+      .o_entry      (exp_entry),
+      .i_pick       (cur_entry_r),
+      .o_pick_start (exp_pick_start),
+      .o_pick_length(exp_pick_length),
+      .o_full       (exp_full),
+      .o_used_start (exp_used_start)
   );
 
   assign o_exp_wr_ptr = exp_wr_ptr[EXP_ADDR_W-1:0];
@@ -320,11 +320,15 @@ module tbr_tx_lane
   // ===========================================================================
 
   // a frame being read keeps its words until its last word has been read
-  assign exp_inuse = (rstate_r != R_IDLE && kind_r == KIND_EXP) ?
-                     cur_start_r[EXP_ADDR_W:0] : exp_used_start;
+  always_comb begin
+    exp_inuse = exp_used_start;
+    if (rstate_r == R_SETUP && kind_r == KIND_EXP) exp_inuse = exp_pick_start;
+    else if (rstate_r == R_RUN && kind_r == KIND_EXP) exp_inuse = cur_start_r[EXP_ADDR_W:0];
+  end
+
   assign nrm_inuse = (rstate_r != R_IDLE && kind_r == KIND_NRM) ? cur_start_r : nrm_rd_ptr_r;
-  assign exp_used = exp_wr_ptr - exp_inuse;
-  assign nrm_used = nrm_wr_ptr_r - nrm_inuse;
+  assign exp_used  = exp_wr_ptr - exp_inuse;
+  assign nrm_used  = nrm_wr_ptr_r - nrm_inuse;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -381,12 +385,14 @@ module tbr_tx_lane
 
   assign o_started = started_r;
 
+  // an express frame's start and length are read in setup, by entry
   always_ff @(posedge i_clk) begin
     if (choose) begin
       kind_r      <= exp_found ? KIND_EXP : ((nrm_count != '0) ? KIND_NRM : KIND_NONE);
       cur_entry_r <= exp_entry;
-      exp_len_r   <= exp_entry_length;
-      cur_start_r <= exp_found ? (NRM_ADDR_W + 1)'(exp_entry_start) : nrm_rd_ptr_r;
+      cur_start_r <= nrm_rd_ptr_r;
+    end else if (rstate_r == R_SETUP && kind_r == KIND_EXP) begin
+      cur_start_r <= (NRM_ADDR_W + 1)'(exp_pick_start);
     end
   end
 
@@ -394,7 +400,7 @@ module tbr_tx_lane
   // Reader
   // ===========================================================================
 
-  assign setup_len = (kind_r == KIND_EXP) ? exp_len_r : nrm_head_desc.length;
+  assign setup_len = (kind_r == KIND_EXP) ? exp_pick_length : nrm_head_desc.length;
   assign lanid_pos = setup_len - FLEN_W'(4);
 
   always_ff @(posedge i_clk) begin
@@ -528,6 +534,11 @@ module tbr_tx_lane
   a_nrm_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     nrm_used <= (NRM_ADDR_W + 1)'(NRM_WORDS));
+
+  // the slot of a taken entry is not refilled before setup reads it
+  a_pick_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (exp_take && i_exp_push && !flush) |-> (o_exp_tail != exp_entry));
 
   // pushes only reach a LAN with room
   a_nrm_push_room :
