@@ -245,6 +245,26 @@ module tbr_gpub_core
     cand_is_due_r <= !now_hi_diff[HALF_W-1];
   end
 
+  // stage C2: candidate masked or stale, from the evmask and history it will see
+  logic check_retiring;
+  logic cand_blocked_nxt;
+  logic cand_blocked_r;
+
+  assign check_retiring = retire_valid && masking_op(retire_op) && (retire_pub == check_index_r);
+
+  always_comb begin
+    cand_blocked_nxt = issue_masking && (issue_pub == check_index_r);
+    if (evmask_r[check_index_r] && !check_retiring) cand_blocked_nxt = 1'b1;
+    for (int h = 0; h < HIST_N - 1; h++) begin
+      if (hist_valid_r[h] && hist_pub_r[h] == check_index_r) cand_blocked_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cand_blocked_r <= 1'b0;
+    else cand_blocked_r <= cand_blocked_nxt;
+  end
+
   // ===========================================================================
   // Issue
   // ===========================================================================
@@ -253,7 +273,6 @@ module tbr_gpub_core
   logic [PUB_COUNT-1:0] event_ready;
   logic                 event_go;
   logic [    IDX_W-1:0] event_pub;
-  logic                 hist_hit;
   logic                 slot_valid_r;
   logic                 dispatch_go;
   logic                 op_ok;
@@ -270,13 +289,6 @@ module tbr_gpub_core
   end
 
   always_comb begin
-    hist_hit = 1'b0;
-    for (int h = 0; h < HIST_N; h++) begin
-      if (hist_valid_r[h] && hist_pub_r[h] == cand_index_r) hist_hit = 1'b1;
-    end
-  end
-
-  always_comb begin
     case (i_op_kind)
       REQ_RESUME:  op_kind = OP_RESUME;
       REQ_DISABLE: op_kind = OP_DISABLE;
@@ -289,8 +301,8 @@ module tbr_gpub_core
                                             : !evmask_r[i_op_pub] && !op_pub_dispatching;
 
   assign event_go = init_done && (event_ready != '0);
-  assign dispatch_go = init_done && !event_go && cand_valid_r && cand_is_due_r &&
-                       !evmask_r[cand_index_r] && !hist_hit && token_free && !slot_valid_r;
+  assign dispatch_go = init_done && !event_go && cand_valid_r && cand_is_due_r && !cand_blocked_r &&
+                       token_free && !slot_valid_r;
   assign op_go = init_done && !event_go && !dispatch_go && i_op_req && op_ok;
 
   always_comb begin
@@ -459,6 +471,20 @@ module tbr_gpub_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_valid && masking_op(
       retire_op
   ) |-> evmask_r[retire_pub]);
+
+  // the candidate's block, taken one cycle ahead, equals the evmask and history it sees
+  logic cand_blocked_direct;
+
+  always_comb begin
+    cand_blocked_direct = evmask_r[cand_index_r];
+    for (int h = 0; h < HIST_N; h++) begin
+      if (hist_valid_r[h] && hist_pub_r[h] == cand_index_r) cand_blocked_direct = 1'b1;
+    end
+  end
+
+  a_cand_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cand_valid_r |-> cand_blocked_r == cand_blocked_direct);
 
   a_no_issue_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_masking |-> !evmask_r[issue_pub]);
