@@ -17,7 +17,8 @@ module tbr_gpub_cmul #(
 
   import tbr_gpub_pkg::*;
 
-  localparam int unsigned DIGIT_W = 16;
+  // 12-bit digits, as a 16 x 16 product does not fit one stage at the slow corner
+  localparam int unsigned DIGIT_W = 12;
   localparam int unsigned IN_DIG = (IN_W + DIGIT_W - 1) / DIGIT_W;
   localparam int unsigned CONST_DIG = (CONST_W + DIGIT_W - 1) / DIGIT_W;
   localparam int unsigned PROD_DIG = IN_DIG + CONST_DIG;

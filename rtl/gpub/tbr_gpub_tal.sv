@@ -16,17 +16,19 @@ module tbr_gpub_tal
   localparam int unsigned PART_W = TAL_MULT_W + HALF_W;
   localparam int unsigned SUM0_W = PART_W + 1;
   localparam int unsigned X_W = TAL_MULT_W + TIME_W + 1;
+  localparam int unsigned QUARTER_W = HALF_W / 2;
+  localparam int unsigned PROD_W = TAL_MULT_W + QUARTER_W;
 
   // ===========================================================================
-  // Stage 1: two 8 x 18 products
+  // Stage 1: four 8 x 9 products
   // ===========================================================================
 
-  logic [PART_W-1:0] part_lo_r;
-  logic [PART_W-1:0] part_hi_r;
+  logic [PROD_W-1:0] prod_r[4];
 
   always_ff @(posedge i_clk) begin
-    part_lo_r <= i_tal_mult * i_interval[HALF_W-1:0];
-    part_hi_r <= i_tal_mult * i_interval[TIME_W-1:HALF_W];
+    for (int q = 0; q < 4; q++) begin
+      prod_r[q] <= i_tal_mult * i_interval[q*QUARTER_W+:QUARTER_W];
+    end
   end
 
   // ===========================================================================
@@ -34,15 +36,14 @@ module tbr_gpub_tal
   // ===========================================================================
 
   logic [SUM0_W-1:0] sum_lo_r;
-  logic [PART_W-1:0] part_hi_d_r;
+  logic [PART_W-1:0] part_hi_r;
   logic [   X_W-1:0] rounded_r;
 
   always_ff @(posedge i_clk) begin
-    sum_lo_r <= SUM0_W'(part_lo_r) + SUM0_W'(TAL_ROUND);
-    part_hi_d_r <= part_hi_r;
+    sum_lo_r <= SUM0_W'(prod_r[0]) + (SUM0_W'(prod_r[1]) << QUARTER_W) + SUM0_W'(TAL_ROUND);
+    part_hi_r <= PART_W'(prod_r[2]) + (PART_W'(prod_r[3]) << QUARTER_W);
     rounded_r <= {
-      (X_W - HALF_W)'(part_hi_d_r) + (X_W - HALF_W)'(sum_lo_r[SUM0_W-1:HALF_W]),
-      sum_lo_r[HALF_W-1:0]
+      (X_W - HALF_W)'(part_hi_r) + (X_W - HALF_W)'(sum_lo_r[SUM0_W-1:HALF_W]), sum_lo_r[HALF_W-1:0]
     };
   end
 
