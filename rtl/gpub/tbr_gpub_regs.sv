@@ -405,14 +405,20 @@ module tbr_gpub_regs
   // Counters
   // ===========================================================================
 
+  // The accept comes late from the transmit handshake, so it is registered
+  // before it is counted and the count lags it by one cycle.
+  logic accepted_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      accepted_r    <= 1'b0;
       events_r      <= '0;
       dispatches_r  <= '0;
       withdrawals_r <= '0;
     end else begin
+      accepted_r <= i_accepted;
       if (i_event_issued) events_r <= events_r + 1'b1;
-      if (i_accepted) dispatches_r <= dispatches_r + 1'b1;
+      if (accepted_r) dispatches_r <= dispatches_r + 1'b1;
       if (i_withdrawn) withdrawals_r <= withdrawals_r + 1'b1;
     end
   end
