@@ -181,6 +181,12 @@ read-only register (the write changes nothing).
      - RW
      - 0
      - frames lost to an input buffer overrun; a write clears it
+   * - 0x0054
+     - ``CNT_START_LOST``
+     - RW
+     - 0
+     - frames of either port whose start word found the input buffer full;
+       a write clears it
    * - 0x0100
      - ``STG_CONFIG``
      - RW
@@ -222,6 +228,9 @@ read-only register (the write changes nothing).
      - RO
      - 0
      - last committed sqNum of subscription s
+
+The six counters from 0x0040 to 0x0054 are 32 bits wide and saturate at
+2^32 − 1 rather than wrap.
 
 Each member position is 16 bits wide. Its fields are listed below.
 
@@ -476,6 +485,14 @@ From an empty buffer it absorbs a burst of 8 back-to-back words. A word of a
 frame that finds 7 words in the buffer is dropped, the frame's outcome is
 overrun, and every further word of the frame but its end word is dropped. The
 end word always has room.
+
+A frame whose start word is dropped never reaches the walker as a frame. It
+gets no subscription and no outcome, so neither ``CNT_OVERRUN`` nor any other
+supervision counter sees it, whatever its verdict. Such a frame is counted in
+``CNT_START_LOST`` instead, one count per frame and port, two in a cycle in
+which both ports lose a start. The count is taken at the port, before
+classification and duplicate discard, so a lost copy of a frame whose other
+copy was committed is counted too.
 
 Supervision
 ~~~~~~~~~~~

@@ -67,6 +67,7 @@ module tbr_gsub
   logic                                      event_valid;
   event_t                                    event_entry;
   logic         [   CNT_N-1:0]               count_inc;
+  logic         [  PORT_N-1:0]               start_lost;
 
   logic                                      host_req;
   logic         [   SUB_W-1:0]               host_sub;
@@ -116,7 +117,8 @@ module tbr_gsub
         .i_mem_data     (mem_rd_data),
         .i_busy         (busy),
         .i_busy_sub     (busy_sub),
-        .o_result       (walk_result[port])
+        .o_result       (walk_result[port]),
+        .o_start_lost   (start_lost[port])
     );
 
     tbr_gsub_pend u_pend (
@@ -274,6 +276,7 @@ module tbr_gsub
       .i_evq_overflow      (evq_overflow),
       .o_evq_overflow_clear(evq_overflow_clear),
       .i_count_inc         (count_inc),
+      .i_start_lost        (start_lost),
       .i_now_us            (now_us)
   );
 

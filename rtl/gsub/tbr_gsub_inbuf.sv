@@ -23,6 +23,9 @@ module tbr_gsub_inbuf
     // length of the last frame whose end word arrived
     output logic [LEN_W-1:0] o_end_len,
 
+    // a frame start found the buffer full, one cycle later
+    output logic o_start_lost,
+
     // classification of the frame in progress
     output logic             o_cls_valid,
     output logic             o_cls_sub_valid,
@@ -68,6 +71,7 @@ module tbr_gsub_inbuf
       in_overrun_r    <= 1'b0;
       in_len_r        <= '0;
       o_end_len       <= '0;
+      o_start_lost    <= 1'b0;
       o_cls_valid     <= 1'b0;
       o_cls_sub_valid <= 1'b0;
       o_cls_sub       <= '0;
@@ -75,6 +79,7 @@ module tbr_gsub_inbuf
       if (write) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (i_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
       count_r <= count_r + (INBUF_AW + 1)'(write) - (INBUF_AW + 1)'(i_pop);
+      o_start_lost <= accept && i_word.sof && !room;
 
       if (accept) begin
         in_frame_r   <= !i_word.eof;

@@ -32,7 +32,7 @@ package tbr_gsub_pkg;
 
   localparam int unsigned EVQ_N = 32;
   localparam int unsigned EVQ_AW = $clog2(EVQ_N);
-  localparam int unsigned CNT_N = 5;
+  localparam int unsigned CNT_N = 6;
 
   localparam logic [7:0] PDU_TAG_DEFAULT = 8'h61;
   localparam logic [7:0] DATA_TAG_DEFAULT = 8'hAB;
@@ -150,6 +150,7 @@ package tbr_gsub_pkg;
   localparam int unsigned CNT_OOS = 2;
   localparam int unsigned CNT_EXPIRED = 3;
   localparam int unsigned CNT_OVERRUN = 4;
+  localparam int unsigned CNT_START_LOST = 5;
 
   // ===========================================================================
   // Register map (byte offsets in window 4)

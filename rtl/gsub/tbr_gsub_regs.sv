@@ -52,8 +52,9 @@ module tbr_gsub_regs
     input  logic              i_evq_overflow,
     output logic              o_evq_overflow_clear,
 
-    input logic [CNT_N-1:0] i_count_inc,
-    input logic [ US_W-1:0] i_now_us
+    input logic [ CNT_N-1:0] i_count_inc,
+    input logic [PORT_N-1:0] i_start_lost,
+    input logic [  US_W-1:0] i_now_us
 );
 
   typedef enum logic [3:0] {
@@ -141,21 +142,35 @@ module tbr_gsub_regs
   // Counters
   // ===========================================================================
 
-  logic [CNT_N-1:0][31:0] count_r;
-  logic [CNT_N-1:0]       count_clear;
+  localparam int unsigned STEP_W = $clog2(PORT_N + 1);
+
+  logic [CNT_N-1:0][      31:0] count_r;
+  logic [CNT_N-1:0]             count_clear;
+  logic [CNT_N-1:0][STEP_W-1:0] count_step;
 
   always_comb begin
     count_clear = '0;
     if (req_new && is_write && in_counter) count_clear[counter_idx] = 1'b1;
   end
 
+  // both ports can lose a frame start in the same cycle
+  always_comb begin
+    for (int idx = 0; idx < CNT_N; idx++) count_step[idx] = STEP_W'(i_count_inc[idx]);
+    for (int port = 0; port < PORT_N; port++) begin
+      count_step[CNT_START_LOST] = count_step[CNT_START_LOST] + STEP_W'(i_start_lost[port]);
+    end
+  end
+
+  // counters saturate at 2^32 - 1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
       for (int idx = 0; idx < CNT_N; idx++) begin
+        logic [32:0] sum;
+        sum = {1'b0, count_r[idx]} + 33'(count_step[idx]);
         if (count_clear[idx]) count_r[idx] <= '0;
-        else if (i_count_inc[idx] && count_r[idx] != '1) count_r[idx] <= count_r[idx] + 32'd1;
+        else count_r[idx] <= sum[32] ? '1 : sum[31:0];
       end
     end
   end

@@ -29,7 +29,10 @@ module tbr_gsub_walker
     input logic             i_busy,
     input logic [SUB_W-1:0] i_busy_sub,
 
-    output walk_result_t o_result
+    output walk_result_t o_result,
+
+    // a frame start found the input buffer full
+    output logic o_start_lost
 );
 
   // ===========================================================================
@@ -79,6 +82,7 @@ module tbr_gsub_walker
       .o_head_valid   (head_valid),
       .i_pop          (pop),
       .o_end_len      (end_len_r),
+      .o_start_lost   (o_start_lost),
       .o_cls_valid    (cls_valid_r),
       .o_cls_sub_valid(cls_sub_valid_r),
       .o_cls_sub      (cls_sub_r)

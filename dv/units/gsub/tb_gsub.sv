@@ -407,6 +407,7 @@ module tb_gsub;
     int     spacing;  // 0: the port's average word rate
     longint start;    // earliest first word
     int     delay;    // extra gap before the frame
+    int     gap;      // cycles from the end word to the next frame
     int     id;
   } job_t;
 
@@ -480,7 +481,7 @@ module tb_gsub;
             end_v.ts.ns  = NS_W'(cycle);
             eof_cycle[p] = cycle;
             drv_busy[p]  = 1'b0;
-            drv_ready[p] = cycle + GAP_MIN;
+            drv_ready[p] = cycle + drv_job[p].gap;
             vq_job[p].push_back(drv_job[p]);
             vq_at[p].push_back(cycle + 1 + drv_job[p].dd_lat);
             vq_eof[p].push_back(cycle);
@@ -529,9 +530,9 @@ module tb_gsub;
   end
 
   // queue a frame; dd_lat and cls_lat below 0 draw them at random
-  function automatic void send(int p, int f, int s, bit accept = 1'b1, int dup = -1,
-                               int dd_lat = -1, int cls_lat = -1, int spacing = 0,
-                               longint start = 0, bit abort = 1'b0, int delay = 0);
+  function automatic void send(
+      int p, int f, int s, bit accept = 1'b1, int dup = -1, int dd_lat = -1, int cls_lat = -1,
+      int spacing = 0, longint start = 0, bit abort = 1'b0, int delay = 0, int gap = GAP_MIN);
     job_t job;
     job.f       = f;
     job.sub     = s;
@@ -543,6 +544,7 @@ module tb_gsub;
     job.spacing = spacing;
     job.start   = start;
     job.delay   = delay;
+    job.gap     = gap;
     job.id      = ++job_id;
     inflight[s]++;
     job_q[p].push_back(job);
@@ -559,6 +561,42 @@ module tb_gsub;
   task automatic wait_queue_below(int p, int n);
     while (job_q[p].size() >= n) @(posedge i_clk);
   endtask
+
+  // ===========================================================================
+  // Input buffer occupancy: frame starts lost to a full buffer
+  // ===========================================================================
+
+  // Words are taken as the port delivers them and removed as the walker pops
+  // them. A start word that finds INBUF_N - 1 words is lost, and so is every
+  // further word of its frame but the end word.
+  int m_inbuf_used [PORT_N];
+  bit m_inbuf_frame[PORT_N];
+  bit m_inbuf_over [PORT_N];
+
+  for (genvar gp = 0; gp < PORT_N; gp++) begin : g_inbuf_model
+    always @(posedge i_clk) begin
+      rx_word_t word_v;
+      bit       accept;
+      bit       room;
+      bit       write;
+      if (!i_rst_n) begin
+        m_inbuf_used[gp]  = 0;
+        m_inbuf_frame[gp] = 1'b0;
+        m_inbuf_over[gp]  = 1'b0;
+      end else begin
+        word_v = rx_word[gp];
+        accept = word_v.valid && (word_v.sof || m_inbuf_frame[gp]);
+        room   = (m_inbuf_used[gp] < int'(INBUF_N) - (word_v.eof ? 0 : 1));
+        write  = accept && room && (word_v.sof || word_v.eof || !m_inbuf_over[gp]);
+        if (accept && word_v.sof && !room) m_count[CNT_START_LOST]++;
+        if (accept) begin
+          m_inbuf_frame[gp] = !word_v.eof;
+          m_inbuf_over[gp]  = !room || (!word_v.sof && m_inbuf_over[gp]);
+        end
+        m_inbuf_used[gp] += int'(write) - int'(u_dut.g_port[gp].u_walker.pop);
+      end
+    end
+  end
 
   // ===========================================================================
   // Configuration bus
@@ -799,6 +837,7 @@ module tb_gsub;
       "random":   test_random();
       "race":     test_race();
       "snapshot": test_snapshot();
+      "burst":    test_burst();
       default:    fail({"unknown test ", test});
     endcase
 

@@ -654,3 +654,55 @@ task automatic test_snapshot();
   end
   final_checks();
 endtask
+
+// ---------------------------------------------------------------------------
+// Bursts of frames below the minimum size: frame starts lost to a full buffer
+// ---------------------------------------------------------------------------
+
+// Each round sends a frame of 40 to 63 bytes with its words back to back,
+// which fills the input buffer, and in the cycle after its end word a full-size
+// frame whose start finds the buffer full. The second frame's words come
+// every other cycle, so the walker has finished the first frame when the
+// second one ends and the unit keeps one pending frame per port. The
+// verdicts refuse every frame of the bursts, so only lost starts are counted.
+task automatic test_burst();
+  int     runt;
+  int     good;
+  longint t0;
+  runt = -1;
+  good = -1;
+  for (int f = 0; f < GSUB_FRAME_N; f++) begin
+    if (rec_cfg(f) != GSUB_C_BASIC) continue;
+    if (rec_len(f) >= 40 && rec_len(f) < 64 && runt < 0) runt = f;
+    if (good < 0 && rec_outcome(f) == 0 && rec_sub_valid(f)) good = f;
+  end
+  if (runt < 0 || good < 0) begin
+    fail("no frame of 40 to 63 bytes or no good frame of the basic configuration");
+    return;
+  end
+
+  configure(3, GSUB_C_BASIC);
+  send(0, good, 3);
+  wait_ports_idle();
+
+  // both ports start together, so they also lose their starts in one cycle
+  t0 = cycle + 200;
+  for (int n = 0; n < 8; n++) begin
+    for (int p = 0; p < PORT_N; p++) begin
+      send(p, runt, 3, 1'b0, -1, 1, 0, 1, t0, 1'b0, 0, 1);
+      send(p, good, 3, 1'b0, -1, 1, 0, 2);
+    end
+  end
+  wait_ports_idle();
+  checks++;
+  if (m_count[CNT_START_LOST] == 0) fail("the bursts lost no frame start");
+  $display("frame starts lost: %0d", m_count[CNT_START_LOST]);
+  check_counters();
+
+  // a write clears the count, and frames at the port's rate are walked again
+  wr(REG_CNT_BASE + 16'(4 * CNT_START_LOST), 32'd0);
+  m_count[CNT_START_LOST] = 0;
+  rd_check(REG_CNT_BASE + 16'(4 * CNT_START_LOST), 32'd0, "CNT_START_LOST after its clear");
+  send(1, good, 3);
+  final_checks();
+endtask

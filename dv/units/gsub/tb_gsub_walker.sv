@@ -79,6 +79,7 @@ module tb_gsub_walker;
   logic                        busy;
   logic         [   SUB_W-1:0] busy_sub;
   walk_result_t                result;
+  logic                        start_lost;
 
   always #(CLK_NS / 2.0) i_clk = ~i_clk;
 
@@ -97,7 +98,8 @@ module tb_gsub_walker;
       .i_mem_data     (mem_data),
       .i_busy         (busy),
       .i_busy_sub     (busy_sub),
-      .o_result       (result)
+      .o_result       (result),
+      .o_start_lost   (start_lost)
   );
 
   // ===========================================================================
