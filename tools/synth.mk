@@ -18,7 +18,8 @@ SYNTH_DIR      = $(BUILD)/synth
 # units kept as modules in the top run, for cells and area by unit
 SYNTH_KEEP    := $(addprefix tbr_,$(SYNTH_UNITS))
 
-# the commit that the sources come from, marked where rtl/ has local changes
+# the commit that the sources come from, marked where rtl/ has local changes;
+# taken when the run starts, as commits may land while it runs
 synth_sources = $$(if [ -f $(SYNTH_ROOT)/COMMIT ]; then cat $(SYNTH_ROOT)/COMMIT; \
   else echo "$$(git rev-parse --short HEAD)$$(git status --porcelain rtl | grep -q . \
   && echo ' with local changes in rtl/')"; fi)
@@ -34,6 +35,7 @@ define synth_run
 	@mkdir -p $(SYNTH_DIR)/$(2)
 	@echo "synthesis of $(1) into $(SYNTH_DIR)/$(2), sources in $(SYNTH_ROOT)"
 	@start=$$(date +%s); \
+	  sources="$(synth_sources)"; \
 	  cd $(SYNTH_ROOT) && \
 	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	  gatesyn --run-record $(abspath $(SYNTH_DIR)/$(2))/run.json $(abspath tools/synth.tcl) \
@@ -44,7 +46,7 @@ define synth_run
 	  echo "wall_seconds $$(( $$(date +%s) - start ))" >> $(SYNTH_DIR)/$(2)/runtime.txt; \
 	  echo "target $(6)$(if $(filter-out medium,$(SYNTH_EFFORT)), SYNTH_EFFORT=$(SYNTH_EFFORT))" \
 	    >> $(SYNTH_DIR)/$(2)/runtime.txt; \
-	  echo "sources $(synth_sources)" >> $(SYNTH_DIR)/$(2)/runtime.txt; \
+	  echo "sources $$sources" >> $(SYNTH_DIR)/$(2)/runtime.txt; \
 	  grep -E "^(ERROR|Warning)|FLOW-04[0-4]" $(SYNTH_DIR)/$(2)/synth.log; \
 	  test $$status -eq 0 || { echo "synthesis of $(1) failed ($$status)"; exit 1; }
 	@python3 tools/synth_summary.py --check $(SYNTH_DIR)/$(2)
