@@ -293,4 +293,114 @@ module tbr_prp
     .o_irq            (o_irq)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // configuration bus: one request at a time, held until its one-cycle ack
+  logic [UNIT_N-1:1] cfg_valid;
+  logic [UNIT_N-1:1] cfg_ack;
+
+  for (genvar unit = 1; unit < UNIT_N; unit++) begin : g_cfg_sva
+    assign cfg_valid[unit] = cfg_req[unit].valid;
+    assign cfg_ack[unit]   = cfg_rsp[unit].ack;
+
+    a_cfg_ack_needs_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_rsp[unit].ack |-> cfg_req[unit].valid);
+
+    a_cfg_ack_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_rsp[unit].ack |=> !cfg_rsp[unit].ack);
+
+    a_cfg_request_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_req[unit].valid && !cfg_rsp[unit].ack |=> cfg_req[unit].valid && $stable(cfg_req[unit]));
+
+    a_cfg_gap_after_ack :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_rsp[unit].ack |=> !cfg_req[unit].valid);
+  end
+
+  a_cfg_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cfg_valid));
+
+  a_cfg_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cfg_ack));
+
+  // duplicate discard: a request one cycle after each frame end, and one
+  // verdict per request within DD_LAT_MAX cycles, in order
+  localparam int unsigned DD_OPEN_N = 4;
+  localparam int unsigned DD_OPEN_W = $clog2(DD_OPEN_N);
+
+  logic [31:0] sva_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sva_cycle_r <= '0;
+    else sva_cycle_r <= sva_cycle_r + 1'b1;
+  end
+
+  for (genvar port = 0; port < PORT_N; port++) begin : g_dd_sva
+    logic [  DD_OPEN_W:0] open_r;
+    logic [DD_OPEN_W-1:0] head_r;
+    logic [DD_OPEN_W-1:0] tail_r;
+    logic [         31:0] issued_r[DD_OPEN_N];
+    logic                 good_r  [DD_OPEN_N];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r <= '0;
+        head_r <= '0;
+        tail_r <= '0;
+      end else begin
+        if (dd_req[port].valid) begin
+          issued_r[tail_r] <= sva_cycle_r;
+          good_r[tail_r]   <= dd_req[port].good;
+          tail_r           <= tail_r + 1'b1;
+        end
+        if (dd_verdict[port].valid) head_r <= head_r + 1'b1;
+        open_r <= open_r + (DD_OPEN_W + 1)'(dd_req[port].valid) -
+                  (DD_OPEN_W + 1)'(dd_verdict[port].valid);
+      end
+    end
+
+    a_dd_request_after_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rx_end[port].valid |=> dd_req[port].valid);
+
+    a_dd_request_from_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dd_req[port].valid |-> $past(rx_end[port].valid));
+
+    a_dd_open_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r < (DD_OPEN_W + 1)'(DD_OPEN_N));
+
+    a_dd_verdict_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dd_verdict[port].valid |-> open_r != '0);
+
+    a_dd_verdict_in_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r != '0 |-> sva_cycle_r - issued_r[head_r] <= 32'(DD_LAT_MAX));
+
+    a_dd_bad_frame_refused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dd_verdict[port].valid && open_r != '0 && !good_r[head_r] |->
+        !dd_verdict[port].host_accept && !dd_verdict[port].sub_accept);
+  end
+
+  // dispatch: an offer is held until taken, unless a cancel of its own
+  // publication withdraws it, and no offer stands beside a cancel of its own
+  a_dispatch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dispatch_valid && !dispatch_ready |=>
+      (dispatch_valid && $stable(dispatch)) || (cancel.valid && cancel.pub == $past(dispatch.pub)));
+
+  a_dispatch_not_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel.valid |-> !(dispatch_valid && dispatch.pub == cancel.pub));
+`endif
+
 endmodule
