@@ -220,8 +220,8 @@ module tbr_gsub_wheel
     if (state_r == SC_WAIT) begin
       todo_r <= rd_fwd;
     end else if (state_r == SC_SCAN && req_take && todo_r != '0) begin
-      todo_r[first_set] <= 1'b0;
-      req_sub_r         <= first_set;
+      todo_r    <= todo_r & (todo_r - 1'b1);
+      req_sub_r <= first_set;
     end
 
     if (visit_start) begin
