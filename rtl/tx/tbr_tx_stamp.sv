@@ -35,6 +35,8 @@ module tbr_tx_stamp
 
   localparam int unsigned FIFO_W = $clog2(STAMP_FIFO_N);
   localparam logic signed [31:0] NS_SEC = 32'sd1_000_000_000;
+  localparam int unsigned NS_LO_W = 18;
+  localparam int unsigned NS_HI_W = 32 - NS_LO_W;
 
   // capture
   logic                       cap_valid_r;
@@ -47,11 +49,15 @@ module tbr_tx_stamp
   logic        [   SEC_W-1:0] s1_sec_r;
   logic        [    NS_W-1:0] s1_ns_r;
   logic signed [        17:0] s1_adj_r;
+  logic        [ NS_HI_W-1:0] s1_ns_hi_inc_r;
+  logic        [ NS_HI_W-1:0] s1_ns_hi_dec_r;
   logic                       s1_req_r;
   logic        [TS_TAG_W-1:0] s1_tag_r;
   logic        [    FRAC_W:0] frac_sum;
 
   // nanosecond sum
+  logic        [   NS_LO_W:0] ns_lo_sum;
+  logic        [ NS_HI_W-1:0] ns_hi_sum;
   logic                       s2_valid_r;
   logic        [   SEC_W-1:0] s2_sec_r;
   logic signed [        31:0] s2_ns_r;
@@ -116,7 +122,18 @@ module tbr_tx_stamp
   // Latency removal, PHY delay and rounding
   // ===========================================================================
 
-  assign frac_sum = {1'b0, cap_time_r.frac} + {1'b0, STAMP_FRAC_ADD};
+  assign frac_sum  = {1'b0, cap_time_r.frac} + {1'b0, STAMP_FRAC_ADD};
+
+  // The sum of ns and the signed adjustment is split at the adjustment's
+  // width: the high part is ns's own high bits, one more or one less, chosen
+  // by the low carry and the adjustment's sign, from candidates of stage 1.
+  assign ns_lo_sum = {1'b0, s1_ns_r[NS_LO_W-1:0]} + {1'b0, s1_adj_r};
+
+  always_comb begin
+    ns_hi_sum = NS_HI_W'(s1_ns_r[NS_W-1:NS_LO_W]);
+    if (ns_lo_sum[NS_LO_W] && !s1_adj_r[NS_LO_W-1]) ns_hi_sum = s1_ns_hi_inc_r;
+    else if (!ns_lo_sum[NS_LO_W] && s1_adj_r[NS_LO_W-1]) ns_hi_sum = s1_ns_hi_dec_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -140,11 +157,13 @@ module tbr_tx_stamp
     ) + $signed(
         18'(frac_sum[FRAC_W])
     ) - 18'(STAMP_NS_SUB);
+    s1_ns_hi_inc_r <= NS_HI_W'(cap_time_r.ns[NS_W-1:NS_LO_W]) + 1'b1;
+    s1_ns_hi_dec_r <= NS_HI_W'(cap_time_r.ns[NS_W-1:NS_LO_W]) - 1'b1;
     s1_req_r <= cap_req_r;
     s1_tag_r <= cap_tag_r;
 
     s2_sec_r <= s1_sec_r;
-    s2_ns_r <= $signed({2'b00, s1_ns_r}) + 32'(s1_adj_r);
+    s2_ns_r <= $signed({ns_hi_sum, ns_lo_sum[NS_LO_W-1:0]});
     s2_req_r <= s1_req_r;
     s2_tag_r <= s1_tag_r;
 
@@ -269,6 +288,12 @@ module tbr_tx_stamp
   a_ns_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_valid_r |-> (done_r.ns < NS_PER_SEC));
+
+  // the split sum equals the plain one
+  a_ns_split_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> s2_ns_r == $past(
+      $signed({2'b00, s1_ns_r}) + 32'(s1_adj_r)
+  ));
 `endif
 
 endmodule
