@@ -461,6 +461,10 @@
 #define TBR_SUB_CNT_OVERRUN                            0x40050u
 #define TBR_SUB_CNT_OVERRUN_RESET                      0x00000000u
 
+/* frames whose start found a walker input buffer full */
+#define TBR_SUB_CNT_START_LOST                         0x40054u
+#define TBR_SUB_CNT_START_LOST_RESET                   0x00000000u
+
 /* staged enable and member count */
 #define TBR_SUB_STG_CONFIG                             0x40100u
 #define TBR_SUB_STG_CONFIG_RESET                       0x00000000u

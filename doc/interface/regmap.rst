@@ -515,6 +515,11 @@ The table lists the registers of window 4 at their AXI4-Lite addresses.
      - RO, WC
      - 0x00000000
      - frames lost to an input overrun
+   * - 0x40054
+     - CNT_START_LOST
+     - RO, WC
+     - 0x00000000
+     - frames whose start found a walker input buffer full
    * - 0x40100
      - STG_CONFIG
      - RW
