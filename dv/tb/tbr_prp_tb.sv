@@ -216,6 +216,9 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_rx_tests.svh"
   `include "tbr_prp_tb_tx_tests.svh"
   `include "tbr_prp_tb_sub_tests.svh"
+  `include "tbr_prp_tb_rx2_tests.svh"
+  `include "tbr_prp_tb_sub2_tests.svh"
+  `include "tbr_prp_tb_mix_tests.svh"
 
   initial begin
     int unsigned seed;

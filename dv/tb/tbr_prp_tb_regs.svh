@@ -403,8 +403,46 @@ task automatic sub_setup(int sub, logic [111:0] key, logic [111:0] mask, int mem
   for (int pair = 0; pair < 16; pair++) begin
     axil_write(reg_address("SUB.STG_MEMBER0") + 4 * pair, {position[2*pair+1], position[2*pair]});
   end
-  reg_write("SUB.SUB_COMMAND", {22'h0, 2'd0, 1'b0, 7'(sub)});
-  model.supervision.configure(sub, enable, members, position, pdu_tag, dataset_tag);
+  begin
+    realtime from;
+    from = $realtime;
+    reg_write("SUB.SUB_COMMAND", {22'h0, 2'd0, 1'b0, 7'(sub)});
+    model.supervision.configure(sub, enable, members, position, pdu_tag, dataset_tag, from,
+                                $realtime);
+  end
+endtask
+
+// A frame event carries the frame's ingress stamp, within 4 ns. An expiry or
+// configuration event carries the PTP time of its cycle, which lies in the
+// window the model gives.
+task automatic check_event_stamp(sub_event item, logic [31:0] nanoseconds, logic [31:0] seconds);
+  longint absolute;
+  real    stamp;
+  real    other;
+  absolute = longint'(seconds) * 64'd1_000_000_000 + longint'(nanoseconds[29:0]);
+  check(nanoseconds[31:30] == 0 && nanoseconds[29:0] < 30'd1_000_000_000, $sformatf(
+        "event stamp nanoseconds %08x out of range", nanoseconds));
+  stamp = real'(absolute - item.offset_ns);
+  other = real'(absolute - item.offset_alt_ns);
+  if (item.cause == 0) begin
+    stamp = stamp - item.stamp_ns;
+    other = other - item.stamp_ns;
+    if ((other < 0 ? -other : other) < (stamp < 0 ? -stamp : stamp)) stamp = other;
+    check(stamp <= 4.0 && stamp >= -4.0, $sformatf(
+          "frame event of subscription %0d: stamp off by %0.3f ns", item.sub, stamp));
+  end else begin
+    check(
+        (stamp >= item.stamp_lo_ns - 2.0 && stamp <= item.stamp_hi_ns + 2.0)
+          || (other >= item.stamp_lo_ns - 2.0 && other <= item.stamp_hi_ns + 2.0),
+        $sformatf(
+        "%s event of subscription %0d: stamp %0.1f ns outside %0.1f to %0.1f ns",
+        item.cause == 1 ? "expiry" : "configuration",
+        item.sub,
+        stamp,
+        item.stamp_lo_ns,
+        item.stamp_hi_ns
+        ));
+  end
 endtask
 
 // the event queue against the model, entry by entry
@@ -412,8 +450,9 @@ task automatic check_sub_events();
   logic [31:0] word   [4];
   logic [31:0] status;
   reg_read("SUB.EVQ_STATUS", status);
-  check(status[5:0] == model.supervision.events.size() && !status[8], $sformatf(
-        "EVQ_STATUS %08x, model holds %0d entries", status, model.supervision.events.size()));
+  check(status[5:0] == model.supervision.events.size() && status[8] == model.supervision.overflow,
+        $sformatf("EVQ_STATUS %08x, model holds %0d entries, overflow %0d", status,
+                  model.supervision.events.size(), model.supervision.overflow));
   while (model.supervision.events.size() > 0) begin
     sub_event item;
     real      stamp;
@@ -434,11 +473,7 @@ task automatic check_sub_events();
         item.quality,
         item.dataset
         ));
-    if (item.cause == 0) begin
-      stamp = real'(longint'(word[3]) * 64'd1_000_000_000 + longint'(word[2][29:0])
-                    - model.clock.ptp_offset_ns) - item.stamp_ns;
-      check(stamp <= 12.0 && stamp >= -12.0, $sformatf("frame event stamp off by %0.1f ns", stamp));
-    end
+    check_event_stamp(item, word[2], word[3]);
   end
   reg_read("SUB.EVQ_ENTRY0", word[0]);
   check(word[0] == 0, $sformatf("EVQ_ENTRY0 %08x from an empty queue", word[0]));

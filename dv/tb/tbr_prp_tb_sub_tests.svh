@@ -5,7 +5,7 @@
 task automatic run_sub_test(string name);
   case (name)
     "sub_supervision": test_sub_supervision();
-    default:           $fatal(1, "no test named %s", name);
+    default:           run_rx2_test(name);
   endcase
 endtask
 

@@ -24,6 +24,11 @@ package tbr_tb_model_pkg;
     real     ns_per_cycle;
     longint  ptp_offset_ns;  // PTP time minus monotonic time, both in whole ns
 
+    // rate segments since the reset: start moment, monotonic time there, rate
+    realtime segment_start[$];
+    real     segment_mono [$];
+    real     segment_rate [$];
+
     function new();
       ns_per_cycle  = 1.0 + real'(32'hBD37_A6F5) / 4294967296.0;
       ptp_offset_ns = 0;
@@ -33,12 +38,90 @@ package tbr_tb_model_pkg;
       return (when - epoch) / CORE_PERIOD_NS;
     endfunction
 
+    // steps of PTP time: the write window and the offsets on either side
+    realtime step_from    [$];
+    realtime step_to      [$];
+    longint  step_before  [$];
+    longint  step_after   [$];
+
+    // back to the reset rate, as after a core reset
+    function void restart();
+      ns_per_cycle = 1.0 + real'(32'hBD37_A6F5) / 4294967296.0;
+      segment_start.delete();
+      segment_mono.delete();
+      segment_rate.delete();
+      step_from.delete();
+      step_to.delete();
+      step_before.delete();
+      step_after.delete();
+    endfunction
+
+    // A step of PTP time applied in one cycle between two moments. The
+    // offset moves by exactly the step, since monotonic time is not stepped.
+    function void ptp_step(realtime from, realtime to, longint step_ns);
+      step_from.push_back(from);
+      step_to.push_back(to);
+      step_before.push_back(ptp_offset_ns);
+      ptp_offset_ns += step_ns;
+      step_after.push_back(ptp_offset_ns);
+    endfunction
+
+    // PTP offset in force at a moment. A capture that may fall on either
+    // side of a step also gives the offset before it; else both are equal.
+    function longint offset_at(realtime when, output longint other);
+      for (int index = step_from.size() - 1; index >= 0; index--) begin
+        if (when > step_to[index] + 20.0) begin
+          other = step_after[index];
+          return step_after[index];
+        end
+        if (when >= step_from[index] - 20.0) begin
+          other = step_before[index];
+          return step_after[index];
+        end
+      end
+      if (step_from.size() > 0) begin
+        other = step_before[0];
+        return step_before[0];
+      end
+      other = ptp_offset_ns;
+      return ptp_offset_ns;
+    endfunction
+
+    // a new rate in force from a moment on; both clocks follow it
+    function void rate_change(realtime when, real rate);
+      real mono;
+      mono = mono_at(when);
+      segment_start.push_back(when);
+      segment_mono.push_back(mono);
+      segment_rate.push_back(rate);
+      ns_per_cycle = rate;
+    endfunction
+
     // monotonic time at a moment between core edges, interpolated
     function real mono_at(realtime when);
       real cycles;
+      for (int index = segment_start.size() - 1; index >= 0; index--) begin
+        if (when >= segment_start[index]) begin
+          return segment_mono[index]
+              + (when - segment_start[index]) / CORE_PERIOD_NS * segment_rate[index];
+        end
+      end
       cycles = cycles_at(when);
       if (cycles < 0.0) cycles = 0.0;
-      return cycles * ns_per_cycle;
+      return cycles * (1.0 + real'(32'hBD37_A6F5) / 4294967296.0);
+    endfunction
+
+    // the moment at which monotonic time reaches a value
+    function realtime sim_at(real mono);
+      real nominal;
+      for (int index = segment_start.size() - 1; index >= 0; index--) begin
+        if (mono >= segment_mono[index]) begin
+          return segment_start[index]
+              + (mono - segment_mono[index]) / segment_rate[index] * CORE_PERIOD_NS;
+        end
+      end
+      nominal = 1.0 + real'(32'hBD37_A6F5) / 4294967296.0;
+      return epoch + mono / nominal * CORE_PERIOD_NS;
     endfunction
 
     function longint unsigned mono_ms_at(realtime when);
@@ -99,8 +182,8 @@ package tbr_tb_model_pkg;
     logic [63:0] stored;
     bit          trial;
     logic [15:0] tbase;
-    logic [15:0] tseen                 [2];  // bit s mod 16, one bitmap per LAN
-    logic [15:0] tstored;
+    logic [63:0] tseen                 [2];  // bit s mod the trial size, one bitmap per LAN
+    logic [63:0] tstored;
   endclass
 
   // rows of the decision table
@@ -143,6 +226,10 @@ package tbr_tb_model_pkg;
     logic        [31:0] other_header                                       [4];
     real                stamp_ns;  // ideal stamp minus the PTP offset
     real                other_stamp_ns;
+    longint             offset_ns;  // PTP offset at the SFD, and across a step
+    longint             offset_alt_ns;
+    longint             other_offset_ns;
+    longint             other_offset_alt_ns;
     bytes_t             data;
     gmii_rx_item        item;
     gmii_rx_item        other_item;
@@ -175,6 +262,7 @@ package tbr_tb_model_pkg;
     logic            [ 2:0] quality;  // [0] valid, [1] expired, [2] out of sequence
     bit                     running;
     longint unsigned        deadline_us;
+    longint unsigned        deadline_late_us;  // with the commit as late as it can be
     realtime                t_commit;
 
     function new();
@@ -194,6 +282,10 @@ package tbr_tb_model_pkg;
     logic [31:0] dataset;
     real         stamp_ns;  // minus the PTP offset; frame events only
     real         other_stamp_ns;
+    real         stamp_lo_ns;  // expiry and configuration: the window of the change
+    real         stamp_hi_ns;
+    longint      offset_ns;
+    longint      offset_alt_ns;
   endclass
 
   class walk_result;
@@ -204,12 +296,32 @@ package tbr_tb_model_pkg;
     logic          [31:0] dataset;
   endclass
 
+  // the commit of a frame after its last byte on the wire, at the latest
+  localparam real COMMIT_LATE_NS = 250.0;
+
+  // the visit of a slot with all 128 subscriptions and commits meanwhile
+  localparam real EXPIRY_SLACK_NS = 160.0 * CORE_PERIOD_NS;
+
+  localparam int EVENT_DEPTH = 32;
+
+  // bytes from the SFD to the PDU of a tagged frame, and the walker behind
+  localparam real WALK_START_NS = 500.0;
+
   class gsub_model;
     time_model clock;
     sub_state  subs          [128];
     sub_event  events        [  $];
     longint    count[string];
     int        commits;
+    bit        overflow;  // a push found the queue full
+    int        dropped;
+
+    // a frame of this subscription whose walk started before 'abort_from'
+    // and which ends after 'abort_to' meets a configuration commit
+    int        abort_sub;
+    realtime   abort_from;
+    realtime   abort_to;
+    int        aborted;
 
     function new(time_model clock);
       this.clock = clock;
@@ -220,6 +332,9 @@ package tbr_tb_model_pkg;
       for (int index = 0; index < 128; index++) subs[index] = new();
       events.delete();
       count.delete();
+      overflow  = 0;
+      dropped   = 0;
+      abort_sub = -1;
     endfunction
 
     function void bump(string name);
@@ -414,14 +529,23 @@ package tbr_tb_model_pkg;
       return (value == 32'hFFFF_FFFF) ? 32'd1 : value + 1;
     endfunction
 
-    function void push(int sub, int cause, real stamp_ns);
+    function void push(int sub, int cause, real stamp_ns, realtime when = 0.0,
+                       real stamp_hi_ns = 0.0);
       sub_event item;
-      item          = new();
-      item.sub      = sub;
-      item.cause    = cause;
-      item.quality  = subs[sub].quality;
-      item.dataset  = subs[sub].dataset;
-      item.stamp_ns = stamp_ns;
+      item             = new();
+      item.sub         = sub;
+      item.cause       = cause;
+      item.quality     = subs[sub].quality;
+      item.dataset     = subs[sub].dataset;
+      item.stamp_ns    = stamp_ns;
+      item.stamp_lo_ns = stamp_ns;
+      item.stamp_hi_ns = (stamp_hi_ns > stamp_ns) ? stamp_hi_ns : stamp_ns;
+      item.offset_ns   = clock.offset_at(when, item.offset_alt_ns);
+      if (events.size() >= EVENT_DEPTH) begin
+        overflow = 1;
+        dropped++;
+        return;
+      end
       events.push_back(item);
     endfunction
 
@@ -445,12 +569,14 @@ package tbr_tb_model_pkg;
         subs[first].quality[0] = 0;
         subs[first].quality[1] = 1;
         bump("CNT_EXPIRED");
-        push(first, 1, 0.0);
+        push(first, 1, real'(earliest) * 1000.0, clock.sim_at(real'(earliest) * 1000.0),
+             real'(subs[first].deadline_late_us) * 1000.0 + EXPIRY_SLACK_NS);
       end
     endfunction
 
     // a frame taken by supervision: subscription, good status, sub_accept
-    function void frame_taken(int sub, bytes_t frame, realtime t_end, real stamp_ns);
+    function void frame_taken(int sub, bytes_t frame, realtime t_end, real stamp_ns,
+                              realtime t_sfd = 0.0);
       sub_state          state;
       walk_result        result;
       logic       [ 2:0] old_quality;
@@ -459,6 +585,10 @@ package tbr_tb_model_pkg;
       bit                out_of_sequence;
       state = subs[sub];
       if (!state.enable) return;
+      if (sub == abort_sub && t_sfd + WALK_START_NS < abort_from && t_end > abort_to) begin
+        aborted++;
+        return;
+      end
       expire_until(t_end);
       result = walk(frame, state);
       if (result.outcome == WALK_MALFORMED) begin
@@ -484,20 +614,24 @@ package tbr_tb_model_pkg;
       tal = (result.tal == 0) ? 1 : ((result.tal > 2_097_151) ? 2_097_151 : result.tal);
       state.running = 1;
       state.deadline_us = now_us(t_end) + 1000 * longint'(tal);
+      state.deadline_late_us = now_us(t_end + COMMIT_LATE_NS) + 1000 * longint'(tal);
       state.t_commit = t_end;
       commits++;
-      if (state.quality != old_quality || state.dataset != old_dataset) push(sub, 0, stamp_ns);
+      if (state.quality != old_quality || state.dataset != old_dataset) begin
+        push(sub, 0, stamp_ns, t_sfd);
+      end
     endfunction
 
     // a configuration commit resets the state of the subscription
     function void configure(int sub, bit enable, int members, logic [15:0] position[32],
-                            logic [7:0] pdu_tag, logic [7:0] dataset_tag);
+                            logic [7:0] pdu_tag, logic [7:0] dataset_tag,
+                            realtime from = 0.0, realtime to = 0.0);
       sub_state state;
       state = subs[sub];
       if (state.quality != 0 || state.dataset != 0) begin
         state.quality = 0;
         state.dataset = 0;
-        push(sub, 2, 0.0);
+        push(sub, 2, clock.mono_at(from), from, clock.mono_at(to));
       end
       state.enable      = enable;
       state.members     = members;
@@ -510,8 +644,7 @@ package tbr_tb_model_pkg;
 
     // expiry moment of a subscription in simulation time
     function realtime expiry_time(int sub);
-      return clock.epoch + real'(subs[sub].deadline_us) * 1000.0 * CORE_PERIOD_NS
-             / clock.ns_per_cycle;
+      return clock.sim_at(real'(subs[sub].deadline_us) * 1000.0);
     endfunction
   endclass
 
@@ -528,6 +661,7 @@ package tbr_tb_model_pkg;
     cls_entry        sub_table         [128];
     longint unsigned forget_ms;
     int              headroom_words;
+    int              trial_size;  // sequence numbers of the trial window
     int              phy_delay_ns      [  2];
 
     // duplicate-discard and ring state
@@ -584,7 +718,9 @@ package tbr_tb_model_pkg;
       count.delete();
       expected.delete();
       clock.ptp_offset_ns = 0;
+      clock.restart();
       forget_ms           = 400;
+      trial_size          = 16;
       headroom_words      = 3200;
       phy_delay_ns[0]     = 0;
       phy_delay_ns[1]     = 0;
@@ -669,18 +805,20 @@ package tbr_tb_model_pkg;
     // PRP trailer
     // -------------------------------------------------------------------------
 
-    // frame as carried, FCS included; LSDUsize may be L - 18 or L - 22 for
-    // any frame, because the request does not say whether it is tagged
+    // frame as carried, FCS included; LSDUsize is L - 22 for a frame tagged
+    // with TPID 0x8100 and L - 18 for any other
     virtual function bit is_prp(bytes_t frame, output logic [15:0] seq, output logic [3:0] lan_id);
       int          size;
       logic [11:0] lsdu;
+      bit          has_tag;
       size   = frame.size() - 4;
       seq    = 0;
       lan_id = 0;
       if (size < 20) return 0;
       if (get16(frame, size - 2) != 16'h88FB) return 0;
-      lsdu = {frame[size-4][3:0], frame[size-3]};
-      if (!(lsdu == size - 14 || lsdu == size - 18)) return 0;
+      lsdu   = {frame[size-4][3:0], frame[size-3]};
+      has_tag = get16(frame, 12) == 16'h8100;
+      if (lsdu != (has_tag ? size - 18 : size - 14)) return 0;
       seq    = get16(frame, size - 6);
       lan_id = frame[size-4][7:4];
       return 1;
@@ -705,7 +843,7 @@ package tbr_tb_model_pkg;
       node.trial   = 0;
       node.seen    = 0;
       node.stored  = 0;
-      node.tseen   = '{16'h0, 16'h0};
+      node.tseen   = '{64'h0, 64'h0};
       node.tstored = 0;
     endfunction
 
@@ -796,7 +934,7 @@ package tbr_tb_model_pkg;
       sub_accept     = 1;
       host_accept    = 1;
       position       = seq % 64;
-      trial_position = seq % 16;
+      trial_position = seq % trial_size;
       node           = find_node(mac);
 
       // new node
@@ -836,17 +974,17 @@ package tbr_tb_model_pkg;
       end
 
       // confirmation of the trial window by the other LAN
-      if (node.trial && td <= 15 && node.tseen[1-lan][trial_position]) begin
+      if (node.trial && td < trial_size && node.tseen[1-lan][trial_position]) begin
         sub_accept  = 0;
         host_accept = !node.tstored[trial_position];
         node.base   = node.tbase;
         node.seen   = 0;
         node.stored = 0;
-        for (int back = 0; back < 16; back++) begin
+        for (int back = 0; back < trial_size; back++) begin
           logic [15:0] number;
           number                 = node.tbase - 16'(back);
-          node.seen[number%64]   = node.tseen[0][number%16] | node.tseen[1][number%16];
-          node.stored[number%64] = node.tstored[number%16];
+          node.seen[number%64]   = node.tseen[0][number%trial_size] | node.tseen[1][number%trial_size];
+          node.stored[number%64] = node.tstored[number%trial_size];
         end
         node.seen[position] = 1'b1;
         if (stored) node.stored[position] = 1'b1;
@@ -857,7 +995,7 @@ package tbr_tb_model_pkg;
       end
 
       // repeat inside the trial window
-      if (node.trial && td <= 15) begin
+      if (node.trial && td < trial_size) begin
         sub_accept                      = !node.tseen[lan][trial_position];
         host_accept                     = !node.tstored[trial_position];
         node.tseen[lan][trial_position] = 1'b1;
@@ -879,12 +1017,13 @@ package tbr_tb_model_pkg;
           end
         end
         if (node.trial && ta >= 1 && ta <= 63) begin
-          for (int back = 0; back < 16; back++) begin
+          for (int back = 0; back < trial_size; back++) begin
             logic [15:0] number;
             if (back + ta > 63) continue;
             number = node.tbase - 16'(back);
-            node.seen[number%64] |= node.tseen[0][number%16] | node.tseen[1][number%16];
-            node.stored[number%64] |= node.tstored[number%16];
+            node.seen[number%64] |= node.tseen[0][number%trial_size]
+                | node.tseen[1][number%trial_size];
+            node.stored[number%64] |= node.tstored[number%trial_size];
           end
         end
         node.seen[position]   = 1'b1;
@@ -897,18 +1036,18 @@ package tbr_tb_model_pkg;
 
       // behind the window: open or extend the trial window
       if (node.trial && ta >= 1 && ta <= 32767) begin
-        if (ta >= 16) begin
-          node.tseen   = '{16'h0, 16'h0};
+        if (ta >= trial_size) begin
+          node.tseen   = '{64'h0, 64'h0};
           node.tstored = 0;
         end else begin
           for (int step = 1; step <= ta; step++) begin
-            node.tseen[0][(node.tbase+16'(step))%16] = 1'b0;
-            node.tseen[1][(node.tbase+16'(step))%16] = 1'b0;
-            node.tstored[(node.tbase+16'(step))%16]  = 1'b0;
+            node.tseen[0][(node.tbase+16'(step))%trial_size] = 1'b0;
+            node.tseen[1][(node.tbase+16'(step))%trial_size] = 1'b0;
+            node.tstored[(node.tbase+16'(step))%trial_size]  = 1'b0;
           end
         end
       end else begin
-        node.tseen   = '{16'h0, 16'h0};
+        node.tseen   = '{64'h0, 64'h0};
         node.tstored = 0;
         node.trial   = 1;
       end
@@ -1047,7 +1186,7 @@ package tbr_tb_model_pkg;
       end
       last_case[port] = decision;
       if (outcome.sub_valid && sub_accept) begin
-        supervision.frame_taken(outcome.sub, carried, item.t_end, stamp_of(item));
+        supervision.frame_taken(outcome.sub, carried, item.t_end, stamp_of(item), item.t_sfd);
       end
       if (!kept) return;
       if (!accept) begin
@@ -1066,6 +1205,7 @@ package tbr_tb_model_pkg;
       expect_item.what =
           $sformatf("port %s frame %0d %s", port == 0 ? "A" : "B", item.id, item.tag);
       expect_item.stamp_ns = stamp_of(item);
+      expect_item.offset_ns = clock.offset_at(item.t_sfd, expect_item.offset_alt_ns);
       expect_item.data = strip(carried, prp ? 10 : 4);
       expect_item.header[0] = {
         4'h0,
@@ -1107,6 +1247,7 @@ package tbr_tb_model_pkg;
         twin.either_port            = 1;
         twin.other_item             = item;
         twin.other_stamp_ns         = stamp_of(item);
+        twin.other_offset_ns        = clock.offset_at(item.t_sfd, twin.other_offset_alt_ns);
         twin.other_header           = twin.header;
         twin.other_header[0][16]    = item.port[0];
         twin.other_header[0][25:22] = lan_id;
@@ -1142,10 +1283,11 @@ package tbr_tb_model_pkg;
     real     worst_stamp_error_ns;
     real     stamp_error_sum_ns;
     int      stamps_checked;
+    int      prp_delivered[logic [63:0]];  // host copies of each source MAC and sequence
 
     function new(rx_model model);
       this.model              = model;
-      this.stamp_tolerance_ns = 10.0;
+      this.stamp_tolerance_ns = 4.0;
     endfunction
 
     function bytes_t packet_bytes(host_packet packet, int first_word);
@@ -1160,11 +1302,11 @@ package tbr_tb_model_pkg;
       return data;
     endfunction
 
-    // header stamp minus the PTP offset of the model
-    function real header_stamp(logic [31:0] header[4]);
+    // header stamp minus a PTP offset
+    function real header_stamp(logic [31:0] header[4], longint offset_ns);
       longint value;
       value = longint'(header[3]) * 64'd1_000_000_000 + longint'(header[2][29:0]);
-      return real'(value - model.clock.ptp_offset_ns);
+      return real'(value - offset_ns);
     endfunction
 
     // every transferred beat releases one word of its ring
@@ -1249,6 +1391,12 @@ package tbr_tb_model_pkg;
       item = model.expected[chosen];
       model.expected.delete(chosen);
       matched++;
+      if (header[0][17]) begin
+        logic [63:0] key;
+        key = {get48(data, 6), header[1][15:0]};
+        if (prp_delivered.exists(key)) prp_delivered[key]++;
+        else prp_delivered[key] = 1;
+      end
       if (as_other) model.swap_pair(item);
       want       = as_other ? item.other_header : item.header;
       want_stamp = as_other ? item.other_stamp_ns : item.stamp_ns;
@@ -1259,7 +1407,14 @@ package tbr_tb_model_pkg;
       check(header[2][31:30] == 2'b00, $sformatf("%s: header word 2 bits [31:30] set", item.what));
       check(header[2][29:0] < 30'd1_000_000_000, $sformatf(
             "%s: stamp nanoseconds %0d out of range", item.what, header[2][29:0]));
-      error_ns = header_stamp(header) - want_stamp;
+      error_ns = header_stamp(header, as_other ? item.other_offset_ns : item.offset_ns) - want_stamp;
+      begin
+        real alternative;
+        alternative = header_stamp(header, as_other ? item.other_offset_alt_ns : item.offset_alt_ns)
+            - want_stamp;
+        if ((alternative < 0 ? -alternative : alternative) < (error_ns < 0 ? -error_ns : error_ns))
+          error_ns = alternative;
+      end
       stamps_checked++;
       stamp_error_sum_ns += error_ns;
       if ((error_ns < 0 ? -error_ns : error_ns) > worst_stamp_error_ns) begin
@@ -1625,7 +1780,7 @@ package tbr_tb_model_pkg;
                 "%s: first SFD %0.1f ns after the event", what, error_ns));
         end
       end else if (copy <= max_copy_index) begin
-        ideal    = state.t_sfd0[port] + mono_to_sim(real'(state.offset_of(copy)));
+        ideal    = clock.sim_at(clock.mono_at(state.t_sfd0[port]) + real'(state.offset_of(copy)));
         error_ns = frame.t_sfd - ideal;
         copies_checked++;
         if ((error_ns < 0 ? -error_ns : error_ns) > worst_copy_ns) begin
