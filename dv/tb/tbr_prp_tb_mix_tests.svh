@@ -23,6 +23,12 @@ int mix_events;
 int mix_steps;
 int mix_rates;
 int mix_reads;
+longint mix_wire_bytes[2];
+realtime mix_rx_end;
+
+// byte times each receive port was busy, preamble and gap included
+always @(negedge rx_clk_a) if (rx_a_if.rx_dv === 1'b1) mix_wire_bytes[0]++;
+always @(negedge rx_clk_b) if (rx_b_if.rx_dv === 1'b1) mix_wire_bytes[1]++;
 
 // both LANs near line rate: PRP pairs with skew, subscribed GOOSE pairs,
 // frames on one port and errors
@@ -98,6 +104,7 @@ task automatic mix_receive(int frames);
       @(posedge core_clk);
     end
   end
+  mix_rx_end = $realtime;
   wait_rx_idle(5.0e6);
 endtask
 
@@ -229,6 +236,9 @@ endfunction
 task automatic test_mix_random();
   string   templates[4] = '{"tpl_small", "tpl_tagged", "tpl_medium", "tpl_large"};
   realtime end_time;
+  realtime start;
+  longint  bytes_at_start[2];
+  real     load           [2];
   int      rx_target;
   int      tx_target;
 
@@ -256,12 +266,18 @@ task automatic test_mix_random();
 
   rx_target = 900;
   tx_target = 120;
-  end_time     = $realtime + 1.5e6;
+  end_time  = $realtime + 1.5e6;
+  start     = $realtime;
+  bytes_at_start[0] = mix_wire_bytes[0];
+  bytes_at_start[1] = mix_wire_bytes[1];
   fork
     mix_receive(rx_target);
     mix_transmit(tx_target);
     mix_control(end_time);
   join
+  for (int port = 0; port < 2; port++) begin
+    load[port] = real'(mix_wire_bytes[port] - bytes_at_start[port]) * 8.0 / (mix_rx_end - start);
+  end
   drain();
   wait_tx_idle();
 
@@ -279,6 +295,11 @@ task automatic test_mix_random();
   end
   check(tx_check.pubs[0].stnum > 0 && tx_check.first_copies >= MIX_TRIP_PUBS,
         "stimulus: publications did not run");
+  check_tx_counters(mix_host_frames, 0);
+  check_sub_irq("at the end");
+  $display("MEASURE mix_rx_load_percent %0.1f %0.1f (preamble and data, gaps excluded)",
+           100.0 * load[0], 100.0 * load[1]);
+  check(load[0] > 0.6 && load[1] > 0.6, "stimulus: the receive ports were not near line rate");
   $display(
       "mix: rx frames %0d, host tx frames %0d, events %0d, steps %0d, rate changes %0d, reads %0d, sub commits %0d, pub frames %0d %0d",
       mix_rx_frames, mix_host_frames, mix_events, mix_steps, mix_rates, mix_reads,

@@ -102,19 +102,26 @@ function automatic bytes_t reboot_frame(int scenario, logic [31:0] stnum, logic 
   return append_fcs(add_rct(frame, seq, lan_of(port)));
 endfunction
 
-// A run of frames on both LANs, the lagging LAN 'lag' frames of the node
-// behind the leading one. Frame k carries RCT number first + k and sqNum k.
+// A run of frames on both LANs on a fixed schedule. Frame k carries RCT
+// number first + k and sqNum k. The lagging LAN sends frame k half a frame
+// after the leading LAN starts frame k + lag, so every copy of the lagging
+// LAN ends between two frames of the leading one.
 task automatic reboot_stream(int scenario, int lead, int lag, logic [15:0] first,
                              logic [31:0] stnum, int count);
-  for (int index = 0; index < count + lag; index++) begin
-    if (index < count) begin
-      void'(rx_driver[lead].queue_frame(
-          reboot_frame(scenario, stnum, 32'(index), first + 16'(index), lead), 7, 12, "lead"));
-    end
-    if (index >= lag) begin
-      void'(rx_driver[1-lead].queue_frame(reboot_frame(
-            scenario, stnum, 32'(index - lag), first + 16'(index - lag), 1 - lead), 7, 12, "lag"));
-    end
+  real     period;
+  realtime start;
+  period = 8.0 * real'(8 + reboot_frame(scenario, stnum, 0, first, 0).size() + 12 + 4);
+  start  = $realtime + 100.0;
+  for (int index = 0; index < count; index++) begin
+    gmii_rx_item item;
+    item            = make_item(reboot_frame(scenario, stnum, 32'(index), first + 16'(index), lead),
+                                "lead");
+    item.not_before = start + period * real'(index);
+    rx_driver[lead].push(item);
+    item            = make_item(reboot_frame(
+        scenario, stnum, 32'(index), first + 16'(index), 1 - lead), "lag");
+    item.not_before = start + period * (real'(index + lag) + (lag > 0 ? 0.5 : 0.0));
+    rx_driver[1-lead].push(item);
     while (rx_driver[0].pending.size() > 4 || rx_driver[1].pending.size() > 4) begin
       @(posedge core_clk);
     end

@@ -751,6 +751,14 @@ task automatic test_rx_dd_population();
   drain();
   check(model.counted("DD_DISCARD", 0) + model.counted("DD_DISCARD", 1) >= 4 * 1024 - 64,
         "stimulus: fewer duplicates than the population sends");
+
+  // all 1,024 nodes hold a place at once: each was new once, none found the
+  // table full, and every second copy and every late copy was a duplicate
+  $display("population: new %0d, full %0d, duplicates %0d, stash %0d", model.counted("NODE_NEW", -1
+           ), model.counted("TABLE_FULL", -1), model.counted("DUPLICATE", -1), model.stash_used());
+  check(model.counted("NODE_NEW", -1) == 1024 && model.counted("TABLE_FULL", -1) == 0
+        && model.counted("DUPLICATE", -1) == 4 * 1024,
+        "stimulus: the population did not hold 1,024 nodes with every duplicate discarded");
 endtask
 
 // ===========================================================================

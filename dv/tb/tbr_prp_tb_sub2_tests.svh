@@ -8,6 +8,7 @@ task automatic run_sub2_test(string name);
     "sub_evq_overflow": test_sub_evq_overflow();
     "sub_reconfig":     test_sub_reconfig();
     "sub_core_reset":   test_sub_core_reset();
+    "sub_start_lost":   test_sub_start_lost();
     default:            run_mix_test(name);
   endcase
 endtask
@@ -382,4 +383,49 @@ task automatic test_sub_core_reset();
     check_sub_events();
     check_sub_counters();
   end
+endtask
+
+// ===========================================================================
+// Walker input buffers under back-to-back frames
+// ===========================================================================
+
+// Both ports at line rate with minimum gaps: short plain frames between
+// subscribed frames of every BER form. A port delivers at most one word
+// per 18 cycles on average and a walker takes a word in 4, so no start
+// word finds an input buffer full and no frame is overrun.
+task automatic test_sub_start_lost();
+  string       forms[5] = '{"sub_base", "sub_long1", "sub_long2", "sub_long4", "sub_tagged"};
+  logic [15:0] seq;
+  logic [31:0] value;
+  seq = 16'h5000;
+  for (int sub = 0; sub < 4; sub++) sub_config_base(sub);
+  for (int round = 0; round < 60; round++) begin
+    int     sub;
+    bytes_t frame;
+    sub   = round % 4;
+    frame = strip(goose_frame(forms[round%5], 32'(round + 1), 0, 2000, 11'(round * 5)), 4);
+    put48(frame, 6, node_mac(700 + sub));
+    if (get16(frame, 12) == 16'h8100) put16(frame, 18, sub_appid(sub));
+    else put16(frame, 14, sub_appid(sub));
+    for (int port = 0; port < 2; port++) begin
+      void'(rx_driver[port].queue_frame(append_fcs(add_rct(frame, seq, lan_of(port))), 7, 12,
+                                        "sub"));
+      for (int index = 0; index < 3; index++) begin
+        void'(rx_driver[port].queue_frame(plain_frame(95 + port, round * 4 + index, 64), 7, 12,
+                                          "short"));
+      end
+    end
+    seq++;
+    while (rx_driver[0].pending.size() > 6 || rx_driver[1].pending.size() > 6) begin
+      @(posedge core_clk);
+    end
+  end
+  drain();
+  wait_ns(500.0);
+  check(model.supervision.commits >= 40, "stimulus: too few subscribed frames committed");
+  reg_read("SUB.CNT_START_LOST", value);
+  check(value == 0, $sformatf("CNT_START_LOST %0d at line rate with minimum gaps", value));
+  check_all_subs(1);
+  check_sub_events();
+  check_sub_counters();
 endtask
