@@ -14,8 +14,8 @@ const
   SEQ_N   : 32;   -- sequence modulus
   HALF    : 16;   -- SEQ_N / 2
   WIN_N   : 4;    -- main window
-  TRIAL_N : 4;    -- trial window, divides WIN_N
-  SKEW_N  : 2;    -- live copies in flight on one LAN
+  TRIAL_N : 4;    -- trial window, as wide as the main window
+  SKEW_N  : 4;    -- live copies in flight on one LAN
   QUEUE_N : 6;    -- LAN queue, backlog included
   EPOCH_N : 3;    -- the first stream and two restarts
   LOSS_N  : 1;    -- copies lost in one run
@@ -379,10 +379,15 @@ begin
     else
       if lan[l].cnt >= SKEW_N then return false; endif;
     endif;
-    -- keep every live copy within half the sequence space of the newest
+    -- keep every live copy within half the sequence space of the newest, and
+    -- while a new stream is not yet confirmed, within the window
     for i : qidx_t do
       if i < lan[l].cnt then
         if lan[l].item[i].epoch = epoch & dist(next_seq, lan[l].item[i].seq) >= HALF - 1 then
+          return false;
+        endif;
+        if lan[l].item[i].epoch = epoch & valid & base_epoch != epoch &
+           dist(next_seq, lan[l].item[i].seq) >= WIN_N then
           return false;
         endif;
       endif;
