@@ -15,7 +15,7 @@ module tbr_dd
     output dd_verdict_t [PORT_N-1:0] o_verdict
 );
 
-  localparam int unsigned LATENCY = 7;
+  localparam int unsigned LATENCY = 9;
 
   // ===========================================================================
   // Settings, counters and table time
@@ -68,6 +68,7 @@ module tbr_dd
   // ===========================================================================
 
   write_t                write_r;
+  judge_t                judge_r;
   access_t               dec_acc;
   logic    [ENTRY_N-1:0] dec_cand;
   logic    [ENTRY_N-1:0] dec_valid;
@@ -85,6 +86,7 @@ module tbr_dd
       .i_clear       (clear),
       .i_clear_set   (clear_set),
       .i_write       (write_r),
+      .i_update_acc  (judge_r.acc),
       .i_now         (now_r),
       .i_forget      (forget),
       .o_acc         (dec_acc),
@@ -100,13 +102,13 @@ module tbr_dd
   );
 
   // ===========================================================================
-  // Decision
+  // Decision: hit and row, then update
   // ===========================================================================
 
-  write_t                       dec_write;
-  dd_verdict_t                  dec_verdict;
-  logic        [     CNT_N-1:0] dec_event;
-  logic        [AGED_INC_W-1:0] dec_aged;
+  // The decision takes two cycles and accesses come at most every second
+  // cycle, so the write of the access ahead reaches the first stage as a
+  // register and no state loops back within one cycle.
+  judge_t dec_judge;
 
   tbr_dd_decide u_decide (
       .i_acc         (dec_acc),
@@ -118,58 +120,79 @@ module tbr_dd
       .i_now         (dec_now),
       .i_ahead_set_eq(dec_ahead_set_eq),
       .i_ahead_mac_eq(dec_ahead_mac_eq),
-      .i_forget      (forget),
       .i_ahead       (write_r),
-      .o_write       (dec_write),
-      .o_verdict     (dec_verdict),
-      .o_event       (dec_event),
-      .o_aged        (dec_aged)
+      .o_judge       (dec_judge)
+  );
+
+  // only the valid bit is reset; the fields follow it
+  always_ff @(posedge i_clk) begin
+    judge_r <= dec_judge;
+    if (!i_rst_n) judge_r.acc.valid <= 1'b0;
+  end
+
+  write_t                       upd_write;
+  dd_verdict_t                  upd_verdict;
+  logic        [     CNT_N-1:0] upd_event;
+  logic        [AGED_INC_W-1:0] upd_aged;
+
+  tbr_dd_update u_update (
+      .i_judge  (judge_r),
+      .i_forget (forget),
+      .o_write  (upd_write),
+      .o_verdict(upd_verdict),
+      .o_event  (upd_event),
+      .o_aged   (upd_aged)
   );
 
   // ===========================================================================
-  // Write stage and verdicts
+  // Write stage
   // ===========================================================================
-
-  dd_verdict_t wr_verdict_r;
-  logic        wr_port_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_r.valid <= 1'b0;
       event_r       <= '0;
       aged_r        <= '0;
-      wr_verdict_r  <= '0;
     end else begin
-      write_r.valid <= dec_write.valid;
-      event_r       <= dec_event;
-      aged_r        <= dec_aged;
-      // a port B request that waited skips this register
-      wr_verdict_r  <= dec_acc.waited ? '0 : dec_verdict;
+      write_r.valid <= upd_write.valid;
+      event_r       <= upd_event;
+      aged_r        <= upd_aged;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    write_r.set       <= dec_write.set;
-    write_r.put       <= dec_write.put;
-    write_r.kill      <= dec_write.kill;
-    write_r.data      <= dec_write.data;
-    write_r.live_next <= dec_write.live_next;
-    write_r.now       <= dec_write.now;
-    wr_port_r         <= dec_acc.port;
+    write_r.set       <= upd_write.set;
+    write_r.put       <= upd_write.put;
+    write_r.kill      <= upd_write.kill;
+    write_r.data      <= upd_write.data;
+    write_r.live_next <= upd_write.live_next;
+    write_r.now       <= upd_write.now;
   end
+
+  // ===========================================================================
+  // Verdicts
+  // ===========================================================================
+
+  // A verdict enters its port's delay line at the stage of its wait for the
+  // table, so every verdict leaves LATENCY cycles after its request.
+  dd_verdict_t [PORT_N-1:0][LAG_MAX:0] hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_verdict <= '0;
+      hold_r <= '0;
     end else begin
       for (int port = 0; port < PORT_N; port++) begin
-        o_verdict[port] <= '0;
-        if (wr_verdict_r.valid && (wr_port_r == 1'(port))) o_verdict[port] <= wr_verdict_r;
-        if (dec_verdict.valid && dec_acc.waited && (dec_acc.port == 1'(port))) begin
-          o_verdict[port] <= dec_verdict;
+        hold_r[port][0] <= '0;
+        for (int stage = 1; stage <= LAG_MAX; stage++) hold_r[port][stage] <= hold_r[port][stage-1];
+        if (upd_verdict.valid && (judge_r.acc.port == 1'(port))) begin
+          hold_r[port][judge_r.acc.lag] <= upd_verdict;
         end
       end
     end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORT_N; port++) o_verdict[port] = hold_r[port][LAG_MAX];
   end
 
   // ===========================================================================
@@ -199,17 +222,24 @@ module tbr_dd
       i_req[port].valid |=> !i_req[port].valid [* (LATENCY + 1)]);
   end
 
-  // the two verdict sources never collide on a port
-  a_verdict_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_verdict_r.valid && dec_verdict.valid && dec_acc.waited |-> wr_port_r != dec_acc.port);
+  // a verdict never enters a delay stage that holds one
+  for (genvar port = 0; port < PORT_N; port++) begin : g_hold_sva
+    a_hold_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_verdict.valid && (judge_r.acc.port == 1'(port)) && (judge_r.acc.lag != '0) |->
+        !hold_r[port][judge_r.acc.lag-1].valid);
+  end
 
-  // the access one ahead and this one never both take one free entry
+  // no write is in flight that the update stage would miss
+  a_update_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) judge_r.acc.valid |-> !dec_acc.valid);
+
+  // the access ahead and this one never both take one free entry
   a_bypass_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_write.valid && write_r.valid && (dec_acc.kind == KIND_PORT) &&
+    dec_acc.valid && (dec_acc.kind == KIND_PORT) && !dec_judge.hit && write_r.valid &&
     !dec_ahead_mac_eq && (write_r.now == dec_now) |->
-      ((dec_write.put & write_r.put & {{STASH_N{1'b1}},
+      ((dec_judge.place & write_r.put & {{STASH_N{1'b1}},
         {WAY_N{dec_ahead_set_eq[1]}}, {WAY_N{dec_ahead_set_eq[0]}}}) == '0));
 
   // an open trial stays a window to 32,768 behind the main window
@@ -268,8 +298,8 @@ module tbr_dd
       watch_req_r[port][0].valid <= i_rst_n && i_req[port].valid;
       watch_req_r[port][0].prp    <= i_req[port].good &&
           (i_req[port].trailer[15:0] == PRP_SUFFIX) &&
-          ((13'(i_req[port].trailer[27:16]) == 13'(i_req[port].length) - 13'd18) ||
-           (13'(i_req[port].trailer[27:16]) == 13'(i_req[port].length) - 13'd22));
+          (13'(i_req[port].trailer[27:16]) ==
+           13'(i_req[port].length) - (i_req[port].vlan ? 13'd22 : 13'd18));
       watch_req_r[port][0].stored <= i_req[port].stored;
       watch_req_r[port][0].src <= i_req[port].src;
       watch_req_r[port][0].seq <= i_req[port].trailer[47:32];

@@ -1,5 +1,5 @@
 // =============================================================================
-// tbr_dd_decide.sv : hit, placement and verdict of one access
+// tbr_dd_decide.sv : hit, placement and window row of one access
 // =============================================================================
 
 module tbr_dd_decide
@@ -16,15 +16,11 @@ module tbr_dd_decide
     input logic    [ TIME_W-1:0] i_now,
     input logic    [ BANK_N-1:0] i_ahead_set_eq,
     input logic                  i_ahead_mac_eq,
-    input logic    [ TIME_W-1:0] i_forget,
 
-    // the access one ahead, writing in this cycle
+    // the access ahead, writing in this cycle
     input write_t i_ahead,
 
-    output write_t                       o_write,
-    output dd_verdict_t                  o_verdict,
-    output logic        [     CNT_N-1:0] o_event,
-    output logic        [AGED_INC_W-1:0] o_aged
+    output judge_t o_judge
 );
 
   localparam int unsigned BANK_ENTRY_N = BANK_N * WAY_N;
@@ -72,46 +68,58 @@ module tbr_dd_decide
   end
 
   // ===========================================================================
-  // Hit and window rules
+  // Hit
   // ===========================================================================
 
   logic   [ENTRY_N-1:0] hit_vec;
   logic                 hit;
   entry_t               hit_entry;
-  entry_t               win_entry;
-  logic                 win_sub;
-  logic                 win_host;
-  logic                 win_refresh;
-  logic                 win_out;
-  logic   [ TIME_W-1:0] hit_age;
 
   assign hit_vec   = own & live;
   assign hit       = |hit_vec;
   assign hit_entry = |(hit_vec & ahead_put) ? i_ahead.data : i_own_entry;
-  assign hit_age   = i_now - hit_entry.last;
 
-  tbr_dd_window u_window (
-      .i_entry        (hit_entry),
-      .i_seq          (i_acc.seq),
-      .i_port         (i_acc.port),
-      .i_stored       (i_acc.stored),
-      .i_now          (i_now),
-      .o_entry        (win_entry),
-      .o_sub          (win_sub),
-      .o_host         (win_host),
-      .o_refresh      (win_refresh),
-      .o_out_of_window(win_out)
-  );
+  // ===========================================================================
+  // Window row
+  // ===========================================================================
+
+  logic [SEQ_W-1:0] ahead;
+  logic [SEQ_W-1:0] behind;
+  logic [SEQ_W-1:0] trial_ahead;
+  logic [SEQ_W-1:0] trial_behind;
+  logic [WIN_N-1:0] tseen_other;
+  logic             in_window;
+  logic             in_trial;
+  logic             confirm;
+  logic             is_ahead;
+  row_e             row;
+
+  assign ahead        = i_acc.seq - hit_entry.base;
+  assign behind       = hit_entry.base - i_acc.seq;
+  assign trial_ahead  = i_acc.seq - hit_entry.tbase;
+  assign trial_behind = hit_entry.tbase - i_acc.seq;
+  assign tseen_other  = i_acc.port ? hit_entry.tseen_a : hit_entry.tseen_b;
+
+  assign in_window    = (behind <= SEQ_W'(WIN_N - 1));
+  assign in_trial     = hit_entry.trial && (trial_behind <= SEQ_W'(WIN_N - 1));
+  assign confirm      = in_trial && tseen_other[i_acc.seq[POS_W-1:0]];
+  assign is_ahead     = (ahead != '0) && !ahead[SEQ_W-1];
+
+  always_comb begin
+    if (in_window) row = ROW_C1;
+    else if (confirm) row = ROW_C2;
+    else if (in_trial) row = ROW_C3;
+    else if (is_ahead) row = ROW_C4;
+    else row = ROW_C5;
+  end
 
   // ===========================================================================
   // Placement of a new node
   // ===========================================================================
 
-  logic   [ENTRY_N-1:0] free;
-  logic   [ FREE_W-1:0] free_n    [BANK_N];
-  logic   [ENTRY_N-1:0] place;
-  logic                 full;
-  entry_t               new_entry;
+  logic [ENTRY_N-1:0] free;
+  logic [ FREE_W-1:0] free_n[BANK_N];
+  logic [ENTRY_N-1:0] place;
 
   assign free = i_cand & ~(valid & live);
 
@@ -148,88 +156,24 @@ module tbr_dd_decide
     end
   end
 
-  assign full = (place == '0);
-
-  always_comb begin
-    new_entry        = '0;
-    new_entry.valid  = 1'b1;
-    new_entry.mac    = i_acc.mac;
-    new_entry.last   = i_now;
-    new_entry.base   = i_acc.seq;
-    new_entry.seen   = WIN_N'(1) << i_acc.seq[POS_W-1:0];
-    new_entry.stored = i_acc.stored ? (WIN_N'(1) << i_acc.seq[POS_W-1:0]) : '0;
-  end
-
   // ===========================================================================
-  // Write and verdict
+  // Result
   // ===========================================================================
 
-  logic               is_port;
-  logic               is_sweep;
-  logic [ENTRY_N-1:0] aged;
-
-  assign is_port  = i_acc.valid && (i_acc.kind == KIND_PORT);
-  assign is_sweep = i_acc.valid && (i_acc.kind == KIND_SWEEP);
-  assign aged     = i_cand & valid & ~live;
-
   always_comb begin
-    o_write.valid     = 1'b0;
-    o_write.set       = i_acc.set;
-    o_write.put       = '0;
-    o_write.kill      = '0;
-    o_write.data      = hit ? win_entry : new_entry;
-    o_write.live_next = 1'b1;
-    o_write.now       = i_now;
-
-    if (is_port && hit) begin
-      o_write.valid     = 1'b1;
-      o_write.put       = hit_vec;
-      o_write.live_next = win_refresh || (hit_age < i_forget);
-    end else if (is_port && !full) begin
-      o_write.valid = 1'b1;
-      o_write.put   = place;
-      o_write.kill  = own & ~place;
-    end else if (is_sweep) begin
-      o_write.valid = |aged;
-      o_write.kill  = aged;
-    end
-  end
-
-  always_comb begin
-    o_verdict           = '0;
-    o_verdict.valid     = i_acc.valid && (i_acc.kind != KIND_SWEEP);
-    o_verdict.prp       = i_acc.prp;
-    o_verdict.wrong_lan = i_acc.wrong_lan;
-    o_verdict.lan_id    = i_acc.lan_id;
-    o_verdict.seq       = 16'(i_acc.seq);
-    if (is_port && hit) begin
-      o_verdict.sub_accept  = win_sub;
-      o_verdict.host_accept = win_host;
-    end else if (is_port) begin
-      o_verdict.sub_accept  = 1'b1;
-      o_verdict.host_accept = 1'b1;
-    end else begin
-      o_verdict.sub_accept  = i_acc.good;
-      o_verdict.host_accept = i_acc.good;
-    end
-    if (!o_verdict.valid) o_verdict = '0;
-  end
-
-  always_comb begin
-    o_event = '0;
-    o_event[CNT_DUPLICATE] = is_port && hit && !win_sub;
-    o_event[CNT_OUT_OF_WINDOW] = is_port && hit && win_out;
-    o_event[CNT_WRONG_LAN]     = i_acc.valid && (i_acc.kind != KIND_SWEEP) && i_acc.good &&
-                                 i_acc.wrong_lan;
-    o_event[CNT_TABLE_FULL] = is_port && !hit && full;
-    o_event[CNT_NODE_NEW] = is_port && !hit && !full;
-  end
-
-  always_comb begin
-    o_aged = '0;
-    if (is_sweep) begin
-      for (int e = 0; e < ENTRY_N; e++) o_aged = o_aged + AGED_INC_W'(aged[e]);
-    end
+    o_judge             = '0;
+    o_judge.acc         = i_acc;
+    o_judge.hit         = hit;
+    o_judge.hit_vec     = hit_vec;
+    o_judge.entry       = hit_entry;
+    o_judge.row         = row;
+    o_judge.ahead_far   = (ahead[SEQ_W-1:POS_W] != '0);
+    o_judge.trial_shift = hit_entry.trial && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
+    o_judge.trial_far   = (trial_ahead[SEQ_W-1:POS_W] != '0);
+    o_judge.place       = place;
+    o_judge.kill        = own & ~place;
+    o_judge.aged        = i_cand & valid & ~live;
+    o_judge.now         = i_now;
   end
 
 endmodule

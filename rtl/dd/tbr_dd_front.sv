@@ -66,21 +66,19 @@ module tbr_dd_front
   always_comb begin
     for (int port = 0; port < PORT_N; port++) begin
       logic [12:0] lsdu;
-      logic [12:0] no_tag;
-      logic [12:0] with_tag;
+      logic [12:0] lsdu_expect;
       logic        prp;
       logic [ 3:0] expect_lan;
 
       lsdu = {1'b0, req_r[port].trailer[27:16]};
-      no_tag = 13'(req_r[port].length) - 13'd18;
-      with_tag = 13'(req_r[port].length) - 13'd22;
-      prp = (req_r[port].trailer[15:0] == PRP_SUFFIX) && ((lsdu == no_tag) || (lsdu == with_tag));
+      lsdu_expect = 13'(req_r[port].length) - (req_r[port].vlan ? 13'd22 : 13'd18);
+      prp = (req_r[port].trailer[15:0] == PRP_SUFFIX) && (lsdu == lsdu_expect);
       expect_lan = (port == PORT_A) ? LAN_ID_A : LAN_ID_B;
 
       intake[port].valid = req_r[port].valid;
       intake[port].kind = (use_table_r[port] && prp) ? KIND_PORT : KIND_PASS;
       intake[port].port = 1'(port);
-      intake[port].waited = 1'b0;
+      intake[port].lag = '0;
       intake[port].mac = req_r[port].src;
       intake[port].set[0] = mac_hash(req_r[port].src, HASH_POLY0);
       intake[port].set[1] = mac_hash(req_r[port].src, HASH_POLY1);
@@ -98,27 +96,32 @@ module tbr_dd_front
   // Waiting requests
   // ===========================================================================
 
+  // The table takes an access at most every second cycle, so that the first
+  // decision stage of an access sees the write of the one ahead as a register.
   access_t [PORT_N-1:0] pend_r;
-  logic                 take_a;
-  logic                 take_b;
+  logic    [PORT_N-1:0] take;
+  logic                 busy_r;
+  logic                 take_sweep;
 
-  assign take_a = pend_r[PORT_A].valid;
-  assign take_b = pend_r[PORT_B].valid && !take_a;
+  assign take[PORT_A] = pend_r[PORT_A].valid && !busy_r;
+  assign take[PORT_B] = pend_r[PORT_B].valid && !busy_r && !take[PORT_A];
 
-  // port B stays one more cycle when port A was taken
   always_ff @(posedge i_clk) begin
-    if (intake[PORT_A].valid) pend_r[PORT_A] <= intake[PORT_A];
-    if (pend_r[PORT_B].valid && !take_b) begin
-      pend_r[PORT_B].waited <= 1'b1;
-    end else if (intake[PORT_B].valid) begin
-      pend_r[PORT_B] <= intake[PORT_B];
+    for (int port = 0; port < PORT_N; port++) begin
+      if (pend_r[port].valid && !take[port]) begin
+        pend_r[port].lag <= pend_r[port].lag + 1'b1;
+      end else if (intake[port].valid) begin
+        pend_r[port] <= intake[port];
+      end
     end
     if (!i_rst_n) begin
-      pend_r[PORT_A].valid <= 1'b0;
-      pend_r[PORT_B].valid <= 1'b0;
+      for (int port = 0; port < PORT_N; port++) pend_r[port].valid <= 1'b0;
+      busy_r <= 1'b0;
     end else begin
-      pend_r[PORT_A].valid <= intake[PORT_A].valid;
-      pend_r[PORT_B].valid <= intake[PORT_B].valid || (pend_r[PORT_B].valid && !take_b);
+      for (int port = 0; port < PORT_N; port++) begin
+        pend_r[port].valid <= intake[port].valid || (pend_r[port].valid && !take[port]);
+      end
+      busy_r <= (|take) || take_sweep;
     end
   end
 
@@ -131,9 +134,10 @@ module tbr_dd_front
   logic [PERIOD_W-1:0] period_r;
   logic                due_r;
   logic [   SET_W-1:0] sweep_set_r;
-  logic                take_sweep;
 
-  assign take_sweep = due_r && !take_a && !take_b;
+  // a sweep never delays a request that reaches arbitration in the next cycle
+  assign take_sweep = due_r && !busy_r && !pend_r[PORT_A].valid && !pend_r[PORT_B].valid &&
+      !intake[PORT_A].valid && !intake[PORT_B].valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -154,9 +158,9 @@ module tbr_dd_front
 
   always_comb begin
     o_arb = '0;
-    if (take_a) begin
+    if (take[PORT_A]) begin
       o_arb = pend_r[PORT_A];
-    end else if (take_b) begin
+    end else if (take[PORT_B]) begin
       o_arb = pend_r[PORT_B];
     end else if (take_sweep) begin
       o_arb.valid       = 1'b1;
@@ -172,19 +176,26 @@ module tbr_dd_front
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // a waiting port B request never meets a new one of its own port
-  a_b_no_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pend_r[PORT_B].valid && !take_b |-> !intake[PORT_B].valid);
+  for (genvar port = 0; port < PORT_N; port++) begin : g_port_sva
+    // a waiting request never meets a new one of its own port
+    a_no_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_r[port].valid && !take[port] |-> !intake[port].valid);
 
-  // port A is never held
-  a_a_no_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r[PORT_A].valid |-> take_a);
+    // the verdict latency holds the longest wait
+    a_lag_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_r[port].valid && (pend_r[port].lag == LAG_W'(LAG_MAX)) |-> take[port]);
+  end
 
-  // a port B request waits at most one cycle
-  a_b_one_wait :
+  // port A waits only for an access taken in the cycle before
+  a_a_lag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pend_r[PORT_B].valid && pend_r[PORT_B].waited |-> take_b);
+    pend_r[PORT_A].valid |-> pend_r[PORT_A].lag <= LAG_W'(1));
+
+  // no two accesses in consecutive cycles
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !o_arb.valid);
 `endif
 
 endmodule

@@ -12,7 +12,8 @@ package tbr_dd_pkg;
 
   // The proofs run the unit at a reduced size: two sets of one way in each
   // bank and two stash entries hold any four nodes, with an 8-frame window
-  // and sequence numbers of five bits.
+  // and sequence numbers of five bits. The trial window is as wide as the
+  // main window at both sizes.
 `ifdef TBR_DD_PROOF_SIZE
   localparam int unsigned SET_N = 2;
   localparam int unsigned SET_W = 1;
@@ -20,7 +21,6 @@ package tbr_dd_pkg;
   localparam int unsigned STASH_N = 2;
   localparam int unsigned STASH_W = 1;
   localparam int unsigned WIN_N = 8;
-  localparam int unsigned TRIAL_N = 4;
   localparam int unsigned SWEEP_PERIOD = 8;
   localparam int unsigned SEQ_W = 5;
 `else
@@ -30,7 +30,6 @@ package tbr_dd_pkg;
   localparam int unsigned STASH_N = 16;
   localparam int unsigned STASH_W = 4;
   localparam int unsigned WIN_N = WINDOW_N;
-  localparam int unsigned TRIAL_N = 16;
   localparam int unsigned SWEEP_PERIOD = 2048;
   localparam int unsigned SEQ_W = 16;
 `endif
@@ -38,9 +37,13 @@ package tbr_dd_pkg;
   localparam int unsigned BANK_N = 2;
   localparam int unsigned ENTRY_N = BANK_N * WAY_N + STASH_N;  // candidates of one access
   localparam int unsigned POS_W = $clog2(WIN_N);
-  localparam int unsigned TPOS_W = $clog2(TRIAL_N);
   localparam int unsigned FREE_W = $clog2(WAY_N + 1);
   localparam int unsigned TIME_W = 16;
+
+  // An access waits at most two cycles for the table: one for an access
+  // taken in the cycle before and one for port A in the same cycle.
+  localparam int unsigned LAG_MAX = 2;
+  localparam int unsigned LAG_W = 2;
 
   localparam logic [7:0] HASH_POLY0 = 8'h07;
   localparam logic [7:0] HASH_POLY1 = 8'h1D;
@@ -76,17 +79,17 @@ package tbr_dd_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic               valid;
-    logic [47:0]        mac;
-    logic [TIME_W-1:0]  last;
-    logic [SEQ_W-1:0]   base;
-    logic [WIN_N-1:0]   seen;
-    logic [WIN_N-1:0]   stored;
-    logic               trial;
-    logic [SEQ_W-1:0]   tbase;
-    logic [TRIAL_N-1:0] tseen_a;
-    logic [TRIAL_N-1:0] tseen_b;
-    logic [TRIAL_N-1:0] tstored;
+    logic              valid;
+    logic [47:0]       mac;
+    logic [TIME_W-1:0] last;
+    logic [SEQ_W-1:0]  base;
+    logic [WIN_N-1:0]  seen;
+    logic [WIN_N-1:0]  stored;
+    logic              trial;
+    logic [SEQ_W-1:0]  tbase;
+    logic [WIN_N-1:0]  tseen_a;
+    logic [WIN_N-1:0]  tseen_b;
+    logic [WIN_N-1:0]  tstored;
   } entry_t;
 
   localparam int unsigned ENTRY_BITS = $bits(entry_t);
@@ -105,7 +108,7 @@ package tbr_dd_pkg;
     logic                         valid;
     kind_e                        kind;
     logic                         port;
-    logic                         waited;       // port B taken one cycle late
+    logic [LAG_W-1:0]             lag;          // cycles waited for the table
     logic [47:0]                  mac;
     logic [BANK_N-1:0][SET_W-1:0] set;
     logic [STASH_W-1:0]           sweep_stash;
@@ -127,6 +130,31 @@ package tbr_dd_pkg;
     logic                         live_next;  // written entry stays live past one tick
     logic [TIME_W-1:0]            now;
   } write_t;
+
+  // window rule of a hit, chosen in the first decision stage
+  typedef enum logic [2:0] {
+    ROW_C1 = 3'd1,  // main window
+    ROW_C2 = 3'd2,  // other LAN confirms the trial
+    ROW_C3 = 3'd3,  // trial window
+    ROW_C4 = 3'd4,  // ahead of the main window
+    ROW_C5 = 3'd5   // behind the window, trial moves or opens
+  } row_e;
+
+  // first decision stage to second
+  typedef struct packed {
+    access_t            acc;
+    logic               hit;
+    logic [ENTRY_N-1:0] hit_vec;
+    entry_t             entry;        // node entry of a hit
+    row_e               row;
+    logic               ahead_far;    // C4 passes the whole window
+    logic               trial_shift;  // C5 moves an open trial ahead
+    logic               trial_far;    // and passes the whole trial
+    logic [ENTRY_N-1:0] place;
+    logic [ENTRY_N-1:0] kill;
+    logic [ENTRY_N-1:0] aged;
+    logic [TIME_W-1:0]  now;
+  } judge_t;
 
   // ===========================================================================
   // Helpers
@@ -155,22 +183,6 @@ package tbr_dd_pkg;
       to_hi[pos]   = (POS_W'(pos) <= hi);
     end
     return (lo <= hi) ? (from_lo & to_hi) : (from_lo | to_hi);
-  endfunction
-
-  function automatic logic [TRIAL_N-1:0] ring_range_trial(input logic [TPOS_W-1:0] lo,
-                                                          input logic [TPOS_W-1:0] hi);
-    logic [TRIAL_N-1:0] from_lo;
-    logic [TRIAL_N-1:0] to_hi;
-    for (int pos = 0; pos < TRIAL_N; pos++) begin
-      from_lo[pos] = (TPOS_W'(pos) >= lo);
-      to_hi[pos]   = (TPOS_W'(pos) <= hi);
-    end
-    return (lo <= hi) ? (from_lo & to_hi) : (from_lo | to_hi);
-  endfunction
-
-  // trial bits at every window position with the same sequence number bits
-  function automatic logic [WIN_N-1:0] spread_trial(input logic [TRIAL_N-1:0] bits);
-    return {(WIN_N / TRIAL_N) {bits}};
   endfunction
 
 endpackage

@@ -16,8 +16,9 @@ module tbr_dd_table
     input logic             i_clear,
     input logic [SET_W-1:0] i_clear_set,
 
-    // write stage
-    input write_t i_write,
+    // write stage, and the access in the update stage that writes next
+    input write_t  i_write,
+    input access_t i_update_acc,
 
     // settings and time
     input logic [TIME_W-1:0] i_now,
@@ -189,8 +190,8 @@ module tbr_dd_table
 
   // only the valid bit is reset; the fields follow it
   always_ff @(posedge i_clk) begin
-    m_acc <= rd_acc;
-    m_bank            <= rd_view;
+    m_acc  <= rd_acc;
+    m_bank <= rd_view;
     if (!i_rst_n) m_acc.valid <= 1'b0;
   end
 
@@ -247,7 +248,7 @@ module tbr_dd_table
   always_ff @(posedge i_clk) begin
     o_acc.kind        <= m_acc.kind;
     o_acc.port        <= m_acc.port;
-    o_acc.waited      <= m_acc.waited;
+    o_acc.lag         <= m_acc.lag;
     o_acc.mac         <= m_acc.mac;
     o_acc.set         <= m_acc.set;
     o_acc.sweep_stash <= m_acc.sweep_stash;
@@ -264,11 +265,11 @@ module tbr_dd_table
     o_own_entry       <= m_own_entry;
     o_now             <= i_now;
 
-    // the access now deciding writes while this one decides
+    // the access now in the update stage writes while this one decides
     for (int bank = 0; bank < BANK_N; bank++) begin
-      o_ahead_set_eq[bank] <= (o_acc.set[bank] == m_acc.set[bank]);
+      o_ahead_set_eq[bank] <= (i_update_acc.set[bank] == m_acc.set[bank]);
     end
-    o_ahead_mac_eq <= (o_acc.mac == m_acc.mac);
+    o_ahead_mac_eq <= (i_update_acc.mac == m_acc.mac);
   end
 
   // ===========================================================================

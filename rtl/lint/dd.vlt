@@ -8,8 +8,15 @@
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/tbr_pkg.sv" -match "*abort*"
 
 // The access record and the write record travel through every stage; the
-// decision stage takes the set match from the match stage and does not read
-// the sweep's stash index or the wait flag.
+// decision stages take the set match from the match stage and do not read
+// the sweep's stash index or the wait count, and the match stage compares
+// only the set and MAC of the access in the update stage.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_decide.sv" -match "*'i_acc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_decide.sv" -match "*'i_ahead'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_update.sv" -match "*'acc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_table.sv" -match "*'i_write'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_table.sv" -match "*'i_update_acc'*"
+
+// The host ring builds the duplicate-discard request without the VLAN tag
+// flag; the top fills that field from the header extract (tbr_dd_tag).
+lint_off -rule UNDRIVEN -file "*rtl/regs/tbr_regs_ring.sv" -match "*'dd_req_r'*"

@@ -204,6 +204,7 @@ package tbr_pkg;
     logic             valid;
     logic [47:0]      src;
     logic [LEN_W-1:0] length;
+    logic             vlan;      // frame carries a VLAN tag
     logic             good;      // status clean
     logic [47:0]      trailer;
     logic             stored;    // host ring kept the frame, or it was not for the host

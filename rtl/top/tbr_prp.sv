@@ -97,6 +97,7 @@ module tbr_prp
   rx_hdr_t     [PORT_N-1:0] rx_hdr;
   rx_end_t     [PORT_N-1:0] rx_end;
   cls_result_t [PORT_N-1:0] cls_result;
+  dd_req_t     [PORT_N-1:0] ring_dd_req;
   dd_req_t     [PORT_N-1:0] dd_req;
   dd_verdict_t [PORT_N-1:0] dd_verdict;
   logic        [PORT_N-1:0][15:0] rx_phy_delay_ns;
@@ -172,6 +173,14 @@ module tbr_prp
     .o_cfg    (cfg_rsp[UNIT_CLASSIFY]),
     .i_hdr    (rx_hdr),
     .o_result (cls_result)
+  );
+
+  tbr_dd_tag u_dd_tag (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_hdr   (rx_hdr),
+    .i_req   (ring_dd_req),
+    .o_req   (dd_req)
   );
 
   tbr_dd u_dd (
@@ -286,7 +295,7 @@ module tbr_prp
     .i_rx_word        (rx_word),
     .i_rx_end         (rx_end),
     .i_cls            (cls_result),
-    .o_dd_req         (dd_req),
+    .o_dd_req         (ring_dd_req),
     .i_verdict        (dd_verdict),
     .o_phy_delay_ns   (rx_phy_delay_ns),
     .i_irq            (irq_src),

@@ -61,6 +61,7 @@ module tb_dd;
   expect_t    expect_q        [PORT_N] [$];
   sched_t     sched_q         [PORT_N] [$];
   longint     last_req        [PORT_N];
+  longint     last_take;
   longint     release_cycle;
 
   // tick plan: from tick_base_cycle on, one tick every tick_period cycles
@@ -70,6 +71,14 @@ module tb_dd;
 
   // last verdict seen per port, for directed checks
   verdict_m_t seen_v          [PORT_N];
+
+  // verdicts of the design in the order they came, for delivery counts
+  typedef struct {
+    int         port;
+    verdict_m_t v;
+  } logged_t;
+
+  logged_t log_q[$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -118,14 +127,21 @@ module tb_dd;
   // Driver and checker
   // ===========================================================================
 
-  // the model takes requests in arbitration order, which is the order in
-  // which they are driven with port A first in a cycle
-  function automatic void model_take(int port, dd_req_t r, longint c, bit waited);
+  // The model takes requests in arbitration order, which is the order in
+  // which they are driven with port A first in a cycle. The table takes an
+  // access at most every second cycle, from the second cycle after the
+  // request, and judges it with the table time two cycles later.
+  function automatic void model_take(int port, dd_req_t r, longint c);
     expect_t e;
     longint  now;
-    now     = ticks_upto(c + 3 + (waited ? 1 : 0));
-    e.cycle = c + M_LATENCY;
-    e.v     = model.decide(port, r, now, (c - release_cycle) < M_CLEAR);
+    longint  take;
+    take = c + 2;
+    if (take < last_take + 2) take = last_take + 2;
+    check(take - (c + 2) <= 2, $sformatf("port %0d: request waits %0d cycles", port, take - c - 2));
+    last_take = take;
+    now       = ticks_upto(take + 1);
+    e.cycle   = c + M_LATENCY;
+    e.v       = model.decide(port, r, now, (c - release_cycle) < M_CLEAR);
     expect_q[port].push_back(e);
   endfunction
 
@@ -137,14 +153,12 @@ module tb_dd;
       req  = '0;
       tick = rst_n && tick_at(cycle);
       if (rst_n) begin
-        bit both;
-        both = (sched_q[0].size() != 0) && (sched_q[0][0].cycle == cycle);
         for (int port = 0; port < PORT_N; port++) begin
           if (sched_q[port].size() != 0 && sched_q[port][0].cycle == cycle) begin
             sched_t s;
             s         = sched_q[port].pop_front();
             req[port] = s.r;
-            model_take(port, s.r, cycle, (port == 1) && both);
+            model_take(port, s.r, cycle);
           end
           if (sched_q[port].size() != 0 && sched_q[port][0].cycle < cycle) begin
             fail($sformatf("port %0d: request scheduled in the past", port));
@@ -186,6 +200,18 @@ module tb_dd;
                 ));
           end
           seen_v[port] = e.v;
+          if (verdict[port].valid) begin
+            logged_t l;
+            l.port     = port;
+            l.v.valid  = 1'b1;
+            l.v.host   = verdict[port].host_accept;
+            l.v.sub    = verdict[port].sub_accept;
+            l.v.prp    = verdict[port].prp;
+            l.v.wrong  = verdict[port].wrong_lan;
+            l.v.lan_id = verdict[port].lan_id;
+            l.v.seq    = verdict[port].seq;
+            log_q.push_back(l);
+          end
         end else if (verdict[port].valid) begin
           fail($sformatf("port %0d: verdict without request", port));
         end
@@ -315,6 +341,7 @@ module tb_dd;
     @(negedge clk);
     rst_n         = 1'b1;
     release_cycle = cycle;
+    last_take     = cycle - 4;
     sched_q[0].delete();
     sched_q[1].delete();
     for (int port = 0; port < PORT_N; port++) begin

@@ -13,7 +13,7 @@ package tb_dd_pkg;
   localparam int M_SETS = 256;
   localparam int M_WAYS = 4;
   localparam int M_STASH = 16;
-  localparam int M_LATENCY = 7;
+  localparam int M_LATENCY = 9;
   localparam int M_CLEAR = 256;
   localparam int M_SPACING = DD_LAT_MAX + 8;
 
@@ -100,6 +100,7 @@ package tb_dd_pkg;
     req.valid   = 1'b1;
     req.src     = mac;
     req.length  = LEN_W'(length);
+    req.vlan    = with_tag;
     req.good    = good;
     req.stored  = stored;
     lsdu        = 12'(length - (with_tag ? 22 : 18));
@@ -121,8 +122,8 @@ package tb_dd_pkg;
     bit [63:0]   stored;
     bit          trial;
     logic [15:0] tbase;
-    bit [15:0]   tseen[2];
-    bit [15:0]   tstored;
+    bit [63:0]   tseen[2];
+    bit [63:0]   tstored;
   } node_t;
 
   typedef struct {
@@ -188,7 +189,7 @@ package tb_dd_pkg;
       int length;
       lsdu   = req.trailer[27:16];
       length = req.length;
-      return (req.trailer[15:0] == 16'h88FB) && ((lsdu == length - 18) || (lsdu == length - 22));
+      return (req.trailer[15:0] == 16'h88FB) && (lsdu == length - (req.vlan ? 22 : 18));
     endfunction
 
     // one request in arbitration order; now is its table time in ticks
@@ -317,18 +318,18 @@ package tb_dd_pkg;
         if (st) n.stored[d] = 1;
         n.trial = 0;
         n.last  = now;
-      end else if (n.trial && td <= 15 && n.tseen[1-port][td]) begin
+      end else if (n.trial && td <= 63 && n.tseen[1-port][td]) begin
         last_row   = ROW_C2;
         n.base     = n.tbase;
-        n.seen     = 64'(n.tseen[0] | n.tseen[1]);
-        n.stored   = 64'(n.tstored);
+        n.seen     = n.tseen[0] | n.tseen[1];
+        n.stored   = n.tstored;
         sub        = !n.seen[td];
         host       = !n.stored[td];
         n.seen[td] = 1;
         if (st) n.stored[td] = 1;
         n.trial = 0;
         n.last  = now;
-      end else if (n.trial && td <= 15) begin
+      end else if (n.trial && td <= 63) begin
         last_row          = ROW_C3;
         sub               = !n.tseen[port][td];
         host              = !n.tstored[td];
@@ -350,8 +351,8 @@ package tb_dd_pkg;
         sub      = 1;
         host     = 1;
         if (n.trial && ta >= 1 && ta <= 32767) begin
-          for (int k = 0; k < 2; k++) n.tseen[k] = (ta >= 16) ? 16'h0 : (n.tseen[k] << ta);
-          n.tstored = (ta >= 16) ? 16'h0 : (n.tstored << ta);
+          for (int k = 0; k < 2; k++) n.tseen[k] = (ta >= 64) ? 64'h0 : (n.tseen[k] << ta);
+          n.tstored = (ta >= 64) ? 64'h0 : (n.tstored << ta);
         end else begin
           n.tseen[0] = 0;
           n.tseen[1] = 0;

@@ -97,7 +97,7 @@ task automatic t_rows();
   // a trial that falls behind its own window opens anew
   one(0, m, 1000, 1, 1, 1, "C4");
   one(0, m, 500, 1, 1, 1, "C5 opens");
-  one(0, m, 480, 1, 1, 1, "C5 behind the trial reopens");
+  one(0, m, 400, 1, 1, 1, "C5 behind the trial reopens");
   one(1, m, 500, 1, 1, 1, "C5 500 fell out of the trial");
   one(0, m, 500, 1, 0, 0, "C2 LAN B confirms 500");
 
@@ -680,13 +680,125 @@ task automatic t_model_cases();
   one(0, m, 16'd1, 1, 1, 1, "late old copy: C5 moves the trial");
   one(1, m, 16'd1, 1, 0, 0, "late old copy: C2 confirms");
 
-  // Limit: a restart with LAN B more than the trial window behind; B0 falls
-  // behind the trial and is delivered again.
+  // Limit: a restart with LAN B a whole window behind; B0 falls behind the
+  // trial, opens it again and is delivered again.
   m = 48'h0200_0000_8400;
   for (int s = 4990; s <= 5000; s++) send_pair(m, 16'(s), 0);
   drain();
-  for (int s = 0; s <= 16; s++) one(0, m, 16'(s), 1, 1, 1, $sformatf("skew 17: A%0d", s));
-  one(1, m, 16'd0, 1, 1, 1, "skew 17: B0 delivered again");
+  for (int s = 0; s <= 64; s++) one(0, m, 16'(s), 1, 1, 1, $sformatf("skew 64: A%0d", s));
+  one(1, m, 16'd0, 1, 1, 1, "skew 64: B0 delivered again");
+  check_counters();
+endtask
+
+// ===========================================================================
+// Restart at LAN skews up to the window
+// ===========================================================================
+
+// The lagging LAN delivers frame n after the leading LAN has delivered frame
+// n + skew. Every frame of the old and the new stream must reach the host and
+// supervision exactly once, from the leading LAN.
+task automatic t_restart_skew();
+  int skews[4] = '{15, 16, 40, 63};
+  foreach (skews[k]) begin
+    for (int lead = 0; lead < PORT_N; lead++) begin
+      logic [47:0] m;
+      int          skew;
+      int          length;
+      int          host_n [int];
+      int          sub_n  [int];
+      longint      at;
+      skew   = skews[k];
+      length = skew + 40;
+      m      = random_mac();
+      log_q.delete();
+      for (int s = 4990; s <= 5000; s++) send_pair(m, 16'(s), 0);
+      drain();
+      log_q.delete();
+
+      at = cycle + 4;
+      for (int s = 0; s <= skew; s++) begin
+        send_at(lead, at, make_req(m, 16'(s), lead == 0 ? 4'hA : 4'hB, 1, 1));
+        at = last_req[lead] + M_SPACING;
+      end
+      for (int s = 0; s < length; s++) begin
+        send_at(1 - lead, at, make_req(m, 16'(s), lead == 0 ? 4'hB : 4'hA, 1, 1));
+        if (s + skew + 1 < length) begin
+          send_at(lead, at + 1 + (s % 9), make_req(m, 16'(s + skew + 1), lead == 0 ? 4'hA : 4'hB,
+                                               1, 1));
+        end
+        at = last_req[1-lead] + M_SPACING;
+      end
+      drain();
+
+      foreach (log_q[i]) begin
+        int s;
+        s = log_q[i].v.seq;
+        check(log_q[i].v.prp, "restart: PRP frame");
+        if (!host_n.exists(s)) begin
+          host_n[s] = 0;
+          sub_n[s]  = 0;
+        end
+        host_n[s] += log_q[i].v.host;
+        sub_n[s]  += log_q[i].v.sub;
+        if (log_q[i].port == lead) begin
+          check(log_q[i].v.host && log_q[i].v.sub, $sformatf(
+                "skew %0d lead %0d: leading copy of %0d refused", skew, lead, s));
+        end
+      end
+      for (int s = 0; s < length; s++) begin
+        check(host_n.exists(s) && host_n[s] == 1 && sub_n[s] == 1, $sformatf(
+              "skew %0d lead %0d: frame %0d reached the host %0d and supervision %0d times",
+              skew,
+              lead,
+              s,
+              host_n.exists(s) ? host_n[s] : 0,
+              sub_n.exists(s) ? sub_n[s] : 0
+              ));
+      end
+    end
+  end
+  check_counters();
+endtask
+
+// ===========================================================================
+// PRP test with the VLAN tag flag
+// ===========================================================================
+
+// A frame whose LSDUsize fits only the rule of the other tag state is no PRP
+// frame and touches no node entry; the same frames with the right flag are.
+task automatic t_vlan();
+  logic [47:0] m;
+  logic [31:0] nodes;
+  dd_req_t     r;
+  m = 48'h0200_0000_9000;
+  reg_read(ADDR_NODE_NEW, nodes);
+
+  r      = make_req(m, 7, 4'hA, 1, 1, 68, 0);
+  r.vlan = 1'b1;
+  send_at(0, cycle + 2, r);
+  drain();
+  check(!seen_v[0].prp && seen_v[0].sub && seen_v[0].host && seen_v[0].seq == 0,
+        "tagged frame with the untagged LSDUsize passes as non-PRP");
+  r      = make_req(m, 7, 4'hB, 1, 1, 68, 1);
+  r.vlan = 1'b0;
+  send_at(1, cycle + 2, r);
+  drain();
+  check(!seen_v[1].prp && seen_v[1].sub && seen_v[1].host && seen_v[1].seq == 0,
+        "untagged frame with the tagged LSDUsize passes as non-PRP");
+  check(model.valid_entries() == 0, "model: no entry after non-PRP frames");
+  check_reg(ADDR_NODE_NEW, nodes, "NODE_NEW after non-PRP frames");
+  check_reg(ADDR_STASH_USED, 0, "STASH_USED after non-PRP frames");
+
+  // the node is still new, so both numbers are taken as first copies
+  send_at(0, cycle + 2, make_req(m, 7, 4'hA, 1, 1, 68, 1));
+  drain();
+  check(seen_v[0].prp && seen_v[0].sub && seen_v[0].host && seen_v[0].seq == 7,
+        "tagged frame with the tagged LSDUsize is a new PRP node");
+  check_reg(ADDR_NODE_NEW, nodes + 1, "NODE_NEW after the tagged frame");
+  send_at(1, cycle + 2, make_req(m, 7, 4'hB, 1, 1, 68, 0));
+  drain();
+  check(seen_v[1].prp && !seen_v[1].sub && !seen_v[1].host,
+        "untagged frame with the untagged LSDUsize is its duplicate");
   check_counters();
 endtask
 
@@ -713,6 +825,8 @@ task automatic run_test(string name);
     "collide":     t_collide();
     "population":  t_population(6);
     "reboot":      t_reboot();
+    "restart_skew": t_restart_skew();
+    "vlan":        t_vlan();
     "backlog":     t_backlog();
     "aging":       t_aging();
     "aged_access": t_aged_access();
