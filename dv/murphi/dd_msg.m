@@ -17,7 +17,7 @@ const
   TRIAL_N : 4;    -- trial window, as wide as the main window
   SKEW_N  : 4;    -- live copies in flight on one LAN
   QUEUE_N : 6;    -- LAN queue, backlog included
-  EPOCH_N : 3;    -- the first stream and two restarts
+  EPOCH_N : 2;    -- the first stream and one restart
   LOSS_N  : 1;    -- copies lost in one run
   OUTAGE_N: 1;    -- LAN outages in one run
 

@@ -3,12 +3,14 @@
 -- =============================================================================
 
 -- One rule is one clock cycle, with the stages of the RTL: request register
--- (R+1), arbitration and RAM read (R+2), read bypass (R+3), match (R+4),
--- decision (R+5) and write (R+6). A port B request that meets port A waits
--- one cycle. The read bypass takes the write of the read's own cycle (the
--- log) and the write in flight; the match stage takes the write in flight;
--- the decision takes the write of the access one ahead, with the rule that a
--- just-written entry is live one tick later only when it had time to spare.
+-- (R+1), arbitration and RAM read (R+2 to R+4), read bypass, match, decide,
+-- update and write. The table takes an access at most every second cycle,
+-- port A first, and a sweep only when no request is waiting or registered,
+-- so a request waits at most two cycles. The read bypass takes the write of
+-- the read's own cycle (the log) and the write in flight; the match stage
+-- takes the write in flight; the decide stage takes the write of the access
+-- ahead and judges the written entry at its own table time. The update
+-- stage takes no bypass.
 -- The table is the smallest where every request collides: one way in each
 -- bank and one stash entry for four nodes, so it can also be full. The
 -- record is a counter, so a lost or doubled update shows in the next
@@ -25,7 +27,8 @@ const
   TICK_N  : 2;    -- ticks in one run
   FORGET  : 1;    -- live while age <= FORGET
   CNT_N   : 2;    -- a lost or doubled update flips the parity
-  LAT     : 7;    -- request to verdict
+  LAT     : 9;    -- request to verdict
+  LAG_MAX : 2;    -- cycles a request may wait for the table
 
 type
   mac_t   : scalarset(NODE_N);
@@ -67,7 +70,6 @@ type
     fill      : mask_t;
     drop      : mask_t;
     data      : ent_t;
-    live_next : boolean;
     now       : time_t;
   end;
 
@@ -78,10 +80,12 @@ var
   ticks    : 0..TICK_N;
 
   req      : array [port_t] of access_t;   -- R+1
-  pend     : array [port_t] of access_t;   -- R+2
-  rd       : access_t;                     -- R+3
-  mt       : access_t;                     -- R+4
-  dc       : access_t;                     -- R+5
+  pend     : array [port_t] of access_t;   -- arbitration
+  busy     : boolean;                      -- an access was taken in the cycle before
+  rd       : access_t;                     -- read bypass
+  mt       : access_t;                     -- match
+  dc       : access_t;                     -- decide
+  up       : access_t;                     -- update
   wr       : write_t;                      -- write in flight
   lg       : write_t;                      -- write of the cycle before
 
@@ -226,9 +230,11 @@ begin
     req[p] := no_access();
     pend[p] := no_access();
   endfor;
+  busy := false;
   rd := no_access();
   mt := no_access();
   dc := no_access();
+  up := no_access();
   wr := no_write();
   lg := no_write();
   for i : entry_t do gold[i] := no_entry(); endfor;
@@ -242,10 +248,11 @@ procedure cycle(req_a : access_t; req_b : access_t; sweep : boolean; tick : bool
 var
   n_pend            : array [port_t] of access_t;
   n_rd, n_mt, n_dc  : access_t;
+  n_up              : access_t;
   n_wr              : write_t;
+  n_busy            : boolean;
   x                 : access_t;
-  valid, own, live  : mask_t;
-  hit, found        : boolean;
+  hit               : boolean;
   he                : entry_t;
   cur               : ent_t;
   res               : res_t;
@@ -253,49 +260,33 @@ var
   gres              : res_t;
   take_a, take_b    : boolean;
 begin
-  -- ----------------------------------------------------------- decision R+5
-  x := dc;
+  -- ------------------------------------------------------------- update
+  -- works only on what the decide stage registered
+  x := up;
   n_wr := no_write();
   if x.v then
-    -- the write of the access one ahead
-    for e : entry_t do
-      valid[e] := x.valid[e];
-      own[e] := x.own[e];
-      live[e] := x.live[e];
-      if wr.v then
-        if wr.fill[e] then
-          valid[e] := true;
-          own[e] := false;
-          if x.kind = PORT then own[e] := (wr.mac = x.mac); endif;
-          live[e] := (wr.now = x.now) | wr.live_next;
-        elsif wr.drop[e] then
-          valid[e] := false;
-          own[e] := false;
-          live[e] := false;
-        endif;
-      endif;
-    endfor;
-
     n_wr.v := false;
     for e : entry_t do n_wr.fill[e] := false; n_wr.drop[e] := false; endfor;
     n_wr.now := x.now;
-    n_wr.live_next := true;
 
     if x.kind = SWEEP then
-      for e : entry_t do n_wr.drop[e] := valid[e] & !live[e]; n_wr.v := n_wr.v | n_wr.drop[e]; endfor;
+      for e : entry_t do
+        n_wr.drop[e] := x.valid[e] & !x.live[e];
+        n_wr.v := n_wr.v | n_wr.drop[e];
+      endfor;
       golden(gres, gcnt, x);
     else
       n_wr.mac := x.mac;
       hit := false;
       for e : entry_t do
-        if own[e] & live[e] then
+        if x.own[e] & x.live[e] then
           if hit then error "two live entries hold one node"; endif;
           hit := true;
           he := e;
         endif;
       endfor;
       if hit then
-        if wr.v & wr.fill[he] then cur := wr.data; else cur := x.owne; endif;
+        cur := x.owne;
         res := HIT;
         cnt := cur.cnt;
         n_wr.v := true;
@@ -304,17 +295,16 @@ begin
         n_wr.data.cnt := (cur.cnt + 1) % CNT_N;
         -- as in the window rules, whether a hit refreshes depends on the record
         if cur.cnt = 0 then n_wr.data.last := x.now; endif;
-        n_wr.live_next := cur.cnt = 0 | age_at(x.now, cur.last) < FORGET;
       else
         res := FULL;
         cnt := 0;
         for e : entry_t do
-          if res = FULL & !(valid[e] & live[e]) then res := ALLOC; he := e; endif;
+          if res = FULL & !(x.valid[e] & x.live[e]) then res := ALLOC; he := e; endif;
         endfor;
         if res = ALLOC then
           n_wr.v := true;
           n_wr.fill[he] := true;
-          for e : entry_t do n_wr.drop[e] := own[e] & e != he; endfor;
+          for e : entry_t do n_wr.drop[e] := x.own[e] & e != he; endfor;
           n_wr.data.valid := true;
           n_wr.data.mac := x.mac;
           n_wr.data.last := x.now;
@@ -325,19 +315,39 @@ begin
       golden(gres, gcnt, x);
       if res != gres then error "verdict differs from the golden table"; endif;
       if res = HIT & cnt != gcnt then error "record differs from the golden table"; endif;
-      -- the verdict leaves in R+7: a waited port B request at once, others one
-      -- cycle later
-      -- x.age + 1 is the cycle of the decision after the request
-      if x.waited then
-        if x.age + 2 != LAT then error "latency is not fixed"; endif;
-      else
-        if x.age + 3 != LAT then error "latency is not fixed"; endif;
+      -- this is cycle R + x.age + 1; the verdict is registered at its end and
+      -- held in a line of LAG_MAX + 1 stages until R + LAT
+      if x.age + 2 > LAT | LAT - (x.age + 2) > LAG_MAX then
+        error "latency is not fixed";
       endif;
     endif;
     if !n_wr.v then n_wr := no_write(); endif;
   endif;
 
-  -- -------------------------------------------------------------- match R+4
+  -- ------------------------------------------------------------- decide
+  -- the write of the access ahead, then the hit entry
+  x := dc;
+  if x.v then
+    for e : entry_t do
+      if wr.v then
+        if wr.fill[e] then
+          x.valid[e] := true;
+          x.own[e] := false;
+          if x.kind = PORT then x.own[e] := (wr.mac = x.mac); endif;
+          x.live[e] := age_at(x.now, wr.data.last) <= FORGET;
+          if x.own[e] & x.live[e] then x.owne := wr.data; endif;
+        elsif wr.drop[e] then
+          x.valid[e] := false;
+          x.own[e] := false;
+          x.live[e] := false;
+        endif;
+      endif;
+    endfor;
+  endif;
+  age_up(x);
+  n_up := x;
+
+  -- -------------------------------------------------------------- match
   x := mt;
   if x.v then
     for e : entry_t do
@@ -361,7 +371,7 @@ begin
   age_up(x);
   n_dc := x;
 
-  -- ------------------------------------------------------ read bypass R+3
+  -- -------------------------------------------------------- read bypass
   x := rd;
   if x.v then
     for b : ram_t do
@@ -371,27 +381,27 @@ begin
   age_up(x);
   n_mt := x;
 
-  -- ------------------------------------------------- arbitration, read R+2
+  -- --------------------------------------------------- arbitration, read
   n_pend := pend;
-  take_a := pend[0].v;
-  take_b := pend[1].v & !take_a;
+  take_a := pend[0].v & !busy;
+  take_b := pend[1].v & !busy & !take_a;
   if take_a then
     n_rd := pend[0];
     n_pend[0] := no_access();
   elsif take_b then
     n_rd := pend[1];
     n_pend[1] := no_access();
-  elsif sweep then
+  elsif sweep & !busy & !pend[0].v & !pend[1].v & !req[0].v & !req[1].v then
     n_rd := no_access();
     n_rd.v := true;
     n_rd.kind := SWEEP;
   else
     n_rd := no_access();
   endif;
+  n_busy := n_rd.v;
   if n_rd.v then
     for b : ram_t do n_rd.ram[b] := ram[b]; endfor;
   endif;
-  if n_pend[1].v then n_pend[1].waited := true; endif;
   age_up(n_rd);
   for p : port_t do age_up(n_pend[p]); endfor;
 
@@ -413,10 +423,12 @@ begin
   endif;
   lg := wr;
   wr := n_wr;
+  up := n_up;
   dc := n_dc;
   mt := n_mt;
   rd := n_rd;
   pend := n_pend;
+  busy := n_busy;
 
   -- ------------------------------------------------------------- time
   if tick then
@@ -436,12 +448,13 @@ end;
 function port_busy(p : port_t) : boolean;
 begin
   return req[p].v | pend[p].v | (is_port(rd) & rd.port = p) | (is_port(mt) & mt.port = p) |
-         (is_port(dc) & dc.port = p);
+         (is_port(dc) & dc.port = p) | (is_port(up) & up.port = p);
 end;
 
 function sweep_busy() : boolean;
 begin
-  return (rd.v & rd.kind = SWEEP) | (mt.v & mt.kind = SWEEP) | (dc.v & dc.kind = SWEEP);
+  return (rd.v & rd.kind = SWEEP) | (mt.v & mt.kind = SWEEP) | (dc.v & dc.kind = SWEEP) |
+         (up.v & up.kind = SWEEP);
 end;
 
 -- A stamp must not wrap while an expired entry is still valid: the sweep
@@ -513,7 +526,8 @@ endruleset endruleset;
 
 function idle() : boolean;
 begin
-  return !req[0].v & !req[1].v & !pend[0].v & !pend[1].v & !rd.v & !mt.v & !dc.v & !wr.v;
+  return !req[0].v & !req[1].v & !pend[0].v & !pend[1].v & !rd.v & !mt.v & !dc.v & !up.v &
+         !wr.v;
 end;
 
 function live_now(x : ent_t) : boolean;
@@ -555,3 +569,6 @@ invariant "one valid entry per node"
   forall i : entry_t do forall j : entry_t do
     i >= j | !ent_valid(i) | !ent_valid(j) | ent_mac(i) != ent_mac(j)
   endforall endforall;
+
+invariant "no two accesses in neighbouring stages"
+  !(rd.v & mt.v) & !(mt.v & dc.v) & !(dc.v & up.v);

@@ -120,6 +120,7 @@ module tbr_dd
       .i_now         (dec_now),
       .i_ahead_set_eq(dec_ahead_set_eq),
       .i_ahead_mac_eq(dec_ahead_mac_eq),
+      .i_forget      (forget),
       .i_ahead       (write_r),
       .o_judge       (dec_judge)
   );
@@ -137,7 +138,6 @@ module tbr_dd
 
   tbr_dd_update u_update (
       .i_judge  (judge_r),
-      .i_forget (forget),
       .o_write  (upd_write),
       .o_verdict(upd_verdict),
       .o_event  (upd_event),
@@ -161,12 +161,11 @@ module tbr_dd
   end
 
   always_ff @(posedge i_clk) begin
-    write_r.set       <= upd_write.set;
-    write_r.put       <= upd_write.put;
-    write_r.kill      <= upd_write.kill;
-    write_r.data      <= upd_write.data;
-    write_r.live_next <= upd_write.live_next;
-    write_r.now       <= upd_write.now;
+    write_r.set  <= upd_write.set;
+    write_r.put  <= upd_write.put;
+    write_r.kill <= upd_write.kill;
+    write_r.data <= upd_write.data;
+    write_r.now  <= upd_write.now;
   end
 
   // ===========================================================================

@@ -16,6 +16,7 @@ module tbr_dd_decide
     input logic    [ TIME_W-1:0] i_now,
     input logic    [ BANK_N-1:0] i_ahead_set_eq,
     input logic                  i_ahead_mac_eq,
+    input logic    [ TIME_W-1:0] i_forget,
 
     // the access ahead, writing in this cycle
     input write_t i_ahead,
@@ -45,9 +46,8 @@ module tbr_dd_decide
     end
   end
 
-  // the entry just written was live at its own time; one tick later it is
-  // live only when it had time to spare
-  assign ahead_live = (i_ahead.now == i_now) || i_ahead.live_next;
+  // the entry just written is judged at the time of this access
+  assign ahead_live = (TIME_W'(i_now - i_ahead.data.last) <= i_forget);
 
   always_comb begin
     for (int e = 0; e < ENTRY_N; e++) begin

@@ -124,10 +124,9 @@ package tbr_dd_pkg;
   typedef struct packed {
     logic                         valid;
     logic [BANK_N-1:0][SET_W-1:0] set;
-    logic [ENTRY_N-1:0]           put;        // entry written with data
-    logic [ENTRY_N-1:0]           kill;       // entries invalidated
+    logic [ENTRY_N-1:0]           put;    // entry written with data
+    logic [ENTRY_N-1:0]           kill;   // entries invalidated
     entry_t                       data;
-    logic                         live_next;  // written entry stays live past one tick
     logic [TIME_W-1:0]            now;
   } write_t;
 

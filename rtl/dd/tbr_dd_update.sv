@@ -6,8 +6,7 @@ module tbr_dd_update
   import tbr_pkg::*;
   import tbr_dd_pkg::*;
 (
-    input judge_t              i_judge,
-    input logic   [TIME_W-1:0] i_forget,
+    input judge_t i_judge,
 
     output write_t                       o_write,
     output dd_verdict_t                  o_verdict,
@@ -19,16 +18,13 @@ module tbr_dd_update
   // Window rules of a hit
   // ===========================================================================
 
-  access_t              acc;
-  entry_t               win_entry;
-  logic                 win_sub;
-  logic                 win_host;
-  logic                 win_refresh;
-  logic                 win_out;
-  logic    [TIME_W-1:0] hit_age;
+  access_t acc;
+  entry_t  win_entry;
+  logic    win_sub;
+  logic    win_host;
+  logic    win_out;
 
-  assign acc     = i_judge.acc;
-  assign hit_age = i_judge.now - i_judge.entry.last;
+  assign acc = i_judge.acc;
 
   tbr_dd_window u_window (
       .i_entry        (i_judge.entry),
@@ -43,7 +39,6 @@ module tbr_dd_update
       .o_entry        (win_entry),
       .o_sub          (win_sub),
       .o_host         (win_host),
-      .o_refresh      (win_refresh),
       .o_out_of_window(win_out)
   );
 
@@ -79,18 +74,16 @@ module tbr_dd_update
   assign hit      = i_judge.hit;
 
   always_comb begin
-    o_write.valid     = 1'b0;
-    o_write.set       = acc.set;
-    o_write.put       = '0;
-    o_write.kill      = '0;
-    o_write.data      = hit ? win_entry : new_entry;
-    o_write.live_next = 1'b1;
-    o_write.now       = i_judge.now;
+    o_write.valid = 1'b0;
+    o_write.set   = acc.set;
+    o_write.put   = '0;
+    o_write.kill  = '0;
+    o_write.data  = hit ? win_entry : new_entry;
+    o_write.now   = i_judge.now;
 
     if (is_port && hit) begin
-      o_write.valid     = 1'b1;
-      o_write.put       = i_judge.hit_vec;
-      o_write.live_next = win_refresh || (hit_age < i_forget);
+      o_write.valid = 1'b1;
+      o_write.put   = i_judge.hit_vec;
     end else if (is_port && !full) begin
       o_write.valid = 1'b1;
       o_write.put   = i_judge.place;

@@ -18,9 +18,10 @@ module tbr_dd_window
     output entry_t              o_entry,
     output logic                o_sub,
     output logic                o_host,
-    output logic                o_refresh,
     output logic                o_out_of_window
 );
+
+  logic refresh;
 
   // ===========================================================================
   // Positions
@@ -66,7 +67,7 @@ module tbr_dd_window
     o_entry         = i_entry;
     o_sub           = 1'b1;
     o_host          = 1'b1;
-    o_refresh       = 1'b1;
+    refresh         = 1'b1;
     o_out_of_window = 1'b0;
 
     case (i_row)
@@ -88,7 +89,7 @@ module tbr_dd_window
       ROW_C3: begin
         o_sub           = !tseen_own[pos];
         o_host          = !i_entry.tstored[pos];
-        o_refresh       = 1'b0;
+        refresh         = 1'b0;
         o_out_of_window = 1'b1;
         o_entry.tstored = i_entry.tstored | store_bit;
         if (i_port) o_entry.tseen_b = i_entry.tseen_b | pos_bit;
@@ -101,7 +102,7 @@ module tbr_dd_window
         o_entry.trial  = 1'b0;
       end
       default: begin
-        o_refresh       = 1'b0;
+        refresh         = 1'b0;
         o_out_of_window = 1'b1;
         o_entry.trial   = 1'b1;
         o_entry.tbase   = i_seq;
@@ -111,7 +112,7 @@ module tbr_dd_window
       end
     endcase
 
-    if (o_refresh) o_entry.last = i_now;
+    if (refresh) o_entry.last = i_now;
   end
 
 endmodule
