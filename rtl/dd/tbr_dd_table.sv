@@ -181,36 +181,27 @@ module tbr_dd_table
 
   access_t                    m_acc;
   entry_t  [BANK_ENTRY_N-1:0] m_bank;
-  entry_t  [     ENTRY_N-1:0] m_view;
+  logic    [      BANK_N-1:0] m_write_set_eq;
+  entry_t  [     ENTRY_N-1:0] m_stored;
   logic    [     ENTRY_N-1:0] m_cand;
+  logic    [     ENTRY_N-1:0] m_put;
+  logic    [     ENTRY_N-1:0] m_kill;
+  logic                       m_write_own;
+  logic                       m_write_live;
   logic    [     ENTRY_N-1:0] m_valid;
   logic    [     ENTRY_N-1:0] m_own;
   logic    [     ENTRY_N-1:0] m_live;
   entry_t                     m_own_entry;
 
-  // only the valid bit is reset; the fields follow it
+  // The set match of the write in flight is formed a cycle early, from the
+  // access in the update stage, to keep the compare off the bypass path.
   always_ff @(posedge i_clk) begin
     m_acc  <= rd_acc;
     m_bank <= rd_view;
-    if (!i_rst_n) m_acc.valid <= 1'b0;
-  end
-
-  always_comb begin
-    for (int e = 0; e < ENTRY_N; e++) begin
-      if (e < BANK_ENTRY_N) begin
-        m_view[e] = m_bank[e];
-        if (i_write.valid && (i_write.set[e/WAY_N] == m_acc.set[e/WAY_N])) begin
-          if (i_write.put[e]) m_view[e] = i_write.data;
-          else if (i_write.kill[e]) m_view[e].valid = 1'b0;
-        end
-      end else begin
-        m_view[e] = stash_r[e-BANK_ENTRY_N];
-        if (i_write.valid) begin
-          if (i_write.put[e]) m_view[e] = i_write.data;
-          else if (i_write.kill[e]) m_view[e].valid = 1'b0;
-        end
-      end
+    for (int bank = 0; bank < BANK_N; bank++) begin
+      m_write_set_eq[bank] <= (i_update_acc.set[bank] == rd_acc.set[bank]);
     end
+    if (!i_rst_n) m_acc.valid <= 1'b0;
   end
 
   // a sweep looks at both sets and one stash entry, a port access at all
@@ -224,16 +215,52 @@ module tbr_dd_table
     end
   end
 
+  // entries as stored, and where the write in flight lands
   always_comb begin
-    m_own_entry = '0;
+    for (int e = 0; e < ENTRY_N; e++) begin
+      logic here;
+      if (e < BANK_ENTRY_N) begin
+        m_stored[e] = m_bank[e];
+        here        = i_write.valid && m_write_set_eq[e/WAY_N];
+      end else begin
+        m_stored[e] = stash_r[e-BANK_ENTRY_N];
+        here        = i_write.valid;
+      end
+      m_put[e]  = here && i_write.put[e];
+      m_kill[e] = here && i_write.kill[e];
+    end
+  end
+
+  // the written entry is compared beside the stored ones, not behind a mux
+  assign m_write_own  = (m_acc.kind == KIND_PORT) && (i_write.data.mac == m_acc.mac);
+  assign m_write_live = (TIME_W'(i_now - i_write.data.last) <= i_forget);
+
+  always_comb begin
+    entry_t own_stored;
+    own_stored = '0;
     for (int e = 0; e < ENTRY_N; e++) begin
       logic [TIME_W-1:0] age;
-      age        = i_now - m_view[e].last;
-      m_valid[e] = m_cand[e] && m_view[e].valid;
-      m_own[e]   = m_valid[e] && (m_acc.kind == KIND_PORT) && (m_view[e].mac == m_acc.mac);
-      m_live[e]  = m_valid[e] && (age <= i_forget);
-      if (m_own[e]) m_own_entry = m_own_entry | m_view[e];
+      logic              valid;
+      logic              own;
+      age   = i_now - m_stored[e].last;
+      valid = m_cand[e] && m_stored[e].valid;
+      own   = valid && (m_acc.kind == KIND_PORT) && (m_stored[e].mac == m_acc.mac);
+      if (m_put[e]) begin
+        m_valid[e] = m_cand[e];
+        m_own[e]   = m_cand[e] && m_write_own;
+        m_live[e]  = m_cand[e] && m_write_live;
+      end else if (m_kill[e]) begin
+        m_valid[e] = 1'b0;
+        m_own[e]   = 1'b0;
+        m_live[e]  = 1'b0;
+      end else begin
+        m_valid[e] = valid;
+        m_own[e]   = own;
+        m_live[e]  = valid && (age <= i_forget);
+        if (own) own_stored = own_stored | m_stored[e];
+      end
     end
+    m_own_entry = (|(m_own & m_put)) ? i_write.data : own_stored;
   end
 
   // ===========================================================================
