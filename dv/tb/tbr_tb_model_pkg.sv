@@ -720,7 +720,7 @@ package tbr_tb_model_pkg;
       clock.ptp_offset_ns = 0;
       clock.restart();
       forget_ms           = 400;
-      trial_size          = 16;
+      trial_size          = 64;
       headroom_words      = 3200;
       phy_delay_ns[0]     = 0;
       phy_delay_ns[1]     = 0;
