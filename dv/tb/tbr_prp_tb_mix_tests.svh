@@ -95,8 +95,13 @@ task automatic mix_receive(int frames);
       port   = rng.range(0, 1);
       frame  = random_frame(node, 16'(ordinal++), port, 0);
       item_a = make_item(frame, "error");
-      if (rng.chance(50)) item_a.data[rng.range(14, frame.size()-1)] ^= 8'h10;
-      else item_a.er_at = rng.range(0, frame.size() - 1);
+      if (rng.chance(50)) begin
+        int flip;
+        flip = rng.range(14, frame.size() - 1);
+        item_a.data[flip] ^= 8'h10;
+      end else begin
+        item_a.er_at = rng.range(0, frame.size() - 1);
+      end
       rx_driver[port].push(item_a);
       mix_rx_frames++;
     end

@@ -72,6 +72,7 @@ function automatic void define_registers();
   reg_map["SUB.CNT_OUT_OF_SEQ"] = 'h4_0048;
   reg_map["SUB.CNT_EXPIRED"]    = 'h4_004C;
   reg_map["SUB.CNT_OVERRUN"]    = 'h4_0050;
+  reg_map["SUB.CNT_START_LOST"] = 'h4_0054;
   reg_map["SUB.STG_CONFIG"]     = 'h4_0100;
   reg_map["SUB.STG_TAGS"]       = 'h4_0104;
   reg_map["SUB.STG_MEMBER0"]    = 'h4_0140;

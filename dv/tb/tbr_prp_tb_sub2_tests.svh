@@ -262,6 +262,7 @@ endtask
 task automatic test_sub_reconfig();
   logic        [15:0] base       [32];
   logic        [15:0] shifted    [32];
+  logic        [15:0] chosen     [32];
   logic        [15:0] seq;
   logic        [31:0] sqnum;
   logic        [31:0] loaded;
@@ -291,7 +292,9 @@ task automatic test_sub_reconfig();
       sub_pair(10, 3, 32'(round * 4 + index), 11'(round), seq++, 0.0, item_a, item_b, 40);
     end
     drain();
-    sub_stage(use_shifted ? 8 : 11, use_shifted ? shifted : base, enable);
+    if (use_shifted) chosen = shifted;
+    else chosen = base;
+    sub_stage(use_shifted ? 8 : 11, chosen, enable);
 
     // the commit lands inside a long frame of subscription 9 after its walk
     // has started, or on an idle wire
@@ -301,7 +304,7 @@ task automatic test_sub_reconfig();
       while (!(item_a.t_sfd > 0.0 && item_b.t_sfd > 0.0)) @(posedge core_clk);
       wait_ns(2000.0);
     end
-    sub_commit(9, use_shifted ? 8 : 11, use_shifted ? shifted : base, enable);
+    sub_commit(9, use_shifted ? 8 : 11, chosen, enable);
     drain();
     if (mid_frame && enable) begin
       check(model.supervision.aborted == aborted_before + 1, "stimulus: no frame met the commit");
@@ -421,8 +424,35 @@ task automatic test_sub_start_lost();
     end
   end
   drain();
+
+  // bursts of runts of one to eight bytes with no preamble and one idle
+  // byte, a frame every 24 to 80 ns, each burst followed at once by a
+  // subscribed frame; a runt is not walked, so the walker takes its words
+  // one a cycle
+  for (int round = 0; round < 20; round++) begin
+    bytes_t frame;
+    frame = strip(goose_frame("sub_base", 32'(100 + round), 0, 2000, 11'(round * 3)), 4);
+    put48(frame, 6, node_mac(700 + round % 4));
+    put16(frame, 14, sub_appid(round % 4));
+    for (int port = 0; port < 2; port++) begin
+      for (int index = 0; index < 30; index++) begin
+        bytes_t runt;
+        int     size;
+        size = rng.range(1, 8);
+        for (int octet = 0; octet < size; octet++) runt.push_back(8'(rng.next32()));
+        void'(rx_driver[port].queue_frame(runt, 0, 1, "runt"));
+      end
+      void'(rx_driver[port].queue_frame(append_fcs(add_rct(frame, seq, lan_of(port))), 0, 1,
+                                        "sub after runts"));
+    end
+    seq++;
+    while (rx_driver[0].pending.size() > 8 || rx_driver[1].pending.size() > 8) begin
+      @(posedge core_clk);
+    end
+  end
+  drain();
   wait_ns(500.0);
-  check(model.supervision.commits >= 40, "stimulus: too few subscribed frames committed");
+  check(model.supervision.commits >= 55, "stimulus: too few subscribed frames committed");
   reg_read("SUB.CNT_START_LOST", value);
   check(value == 0, $sformatf("CNT_START_LOST %0d at line rate with minimum gaps", value));
   check_all_subs(1);
