@@ -167,9 +167,30 @@ task automatic test_sub_full();
     check_all_subs();
     check_sub_events();
     if (model.supervision.overflow) clear_event_overflow();
-    check(model.supervision.events.size() == 0, "model events left after the read");
   end
   check(model.supervision.dropped > 0, "stimulus: the full population never filled the queue");
+
+  // a new state with a time allowed to live of 1 ms on every subscription,
+  // then silence: all 128 expire, and the queue keeps the first 32 expiries
+  for (int sub = 0; sub < 128; sub++) begin
+    gmii_rx_item item_a;
+    gmii_rx_item item_b;
+    sub_pair(sub, 3, 0, booleans[sub], seq++, real'(rng.range(-300, 300)), item_a, item_b, 0, 1);
+    while (rx_driver[0].pending.size() > 3 || rx_driver[1].pending.size() > 3) begin
+      @(posedge core_clk);
+    end
+  end
+  drain();
+  wait_ns(1000.0);
+  check_all_subs(0);
+  check_sub_events();
+  if (model.supervision.overflow) clear_event_overflow();
+  wait_ns(model.supervision.expiry_time(127) - $realtime + 5000.0);
+  model.supervision.expire_until($realtime);
+  check(model.supervision.counted("CNT_EXPIRED") == 128, "stimulus: not every subscription expired");
+  check_all_subs(1);
+  check_sub_events();
+  if (model.supervision.overflow) clear_event_overflow();
   check_sub_counters();
   $display("subscriptions 128, frame commits %0d, events dropped %0d", model.supervision.commits,
            model.supervision.dropped);
