@@ -9,12 +9,12 @@ recent sequence numbers with two bits per number: seen (a copy went to
 supervision) and stored (a copy was kept by a host ring). Supervision gets the
 first copy of each sequence number and the host gets the first stored copy,
 so a copy dropped by a full ring on one LAN is replaced by the other LAN's
-copy. A node that restarts its sequence is followed through a trial window
-that the other LAN must confirm.
+copy. A node that restarts its sequence is followed through a trial window,
+as wide as the main window, that the other LAN must confirm.
 
-All table accesses pass through one decision pipeline that takes one access
-per cycle. The verdict of every request comes a fixed number of cycles after
-the request.
+All table accesses pass through one decision pipeline that takes an access at
+most every second cycle. The verdict of every request comes a fixed number of
+cycles after the request.
 
 Ports
 ~~~~~
@@ -62,14 +62,21 @@ Requests and verdicts
 ~~~~~~~~~~~~~~~~~~~~~
 
 A request is valid for one cycle. Its fields are the source MAC, the length L
-in bytes from the destination MAC through the FCS, ``good`` (no status bit
-set), the six bytes before the FCS (``trailer``, first byte in [47:40]) and
-``stored`` (the host ring kept the frame, or the frame is not for the host).
-Requests on one port are at least ``DD_LAT_MAX`` + 8 cycles apart. Both ports
-may request in the same cycle.
+in bytes from the destination MAC through the FCS, ``vlan`` (the frame carries
+a VLAN tag), ``good`` (no status bit set), the six bytes before the FCS
+(``trailer``, first byte in [47:40]) and ``stored`` (the host ring kept the
+frame, or the frame is not for the host). Requests on one port are at least
+``DD_LAT_MAX`` + 8 cycles apart. Both ports may request in the same cycle.
+
+In ``tbr_prp`` the host rings make the request and ``tbr_dd_tag`` sets
+``vlan`` from ``key.vlan`` of the port's last header extract. The header
+extract of a frame comes at the latest with its frame-end record, one cycle
+before the request, and the next frame's header extract comes later than the
+request, so the flag always belongs to the requesting frame. A frame cut by a
+core reset before its header extract is taken as untagged.
 
 The verdict of a request made in cycle R is valid on the same port in cycle
-R + 7, for every request and both ports, including two requests in the same
+R + 9, for every request and both ports, including two requests in the same
 cycle. The verdicts of a port are therefore in request order. Its fields are
 listed below.
 
@@ -109,7 +116,8 @@ PRP test
 ~~~~~~~~
 
 The trailer holds the RCT fields below. A frame is a PRP frame when the suffix
-is 0x88FB and LSDUsize equals L − 18 or L − 22.
+is 0x88FB and LSDUsize equals L − 22 when ``vlan`` is set, or L − 18 when it is
+clear.
 
 .. list-table::
    :header-rows: 1
@@ -130,8 +138,9 @@ Ethertype in a tagged frame) up to and including the RCT, so it includes pad
 and excludes the FCS (IEC 62439-3, clause 4, redundancy control trailer). An
 untagged frame of L bytes with FCS has LSDUsize L − 18, and a tagged frame
 L − 22. A minimum untagged frame (L = 64) carries LSDUsize 46 (0x02E), and a
-tagged frame of 68 bytes also 46. The request does not say whether the frame
-is tagged, so either value is taken. L − 18 and L − 22 are computed without
+tagged frame of 68 bytes also 46. A tagged frame of 68 bytes with LSDUsize 50
+(the untagged rule) and an untagged frame of 68 bytes with LSDUsize 46 (the
+tagged rule) are no PRP frames. L − 18 and L − 22 are computed without
 wrapping, so a frame shorter than 18 bytes is never a PRP frame.
 
 The expected LanId is 0xA on port A (index 0) and 0xB on port B (index 1).
@@ -196,23 +205,22 @@ one access. Each way and stash entry holds the fields below.
      - 16
      - highest sequence number of the trial window
    * - tseen A, B
-     - 2 x 16
-     - seen bit per LAN of each sequence number tbase − 15 to tbase
+     - 2 x 64
+     - seen bit per LAN of each sequence number tbase − 63 to tbase
    * - tstored
-     - 16
-     - stored bit of each sequence number tbase − 15 to tbase
+     - 64
+     - stored bit of each sequence number tbase − 63 to tbase
 
-The bit of sequence number s sits at position s mod 64 of seen and stored,
-and at s mod 16 of the trial bitmaps, so moving a window clears the
-positions that it passes instead of shifting.
+The bit of sequence number s sits at position s mod 64 of every bitmap, so
+moving a window clears the positions that it passes instead of shifting. An
+entry holds 418 bits.
 
 The table time T is a 16-bit count of ``i_tick_ms`` pulses since reset that
 wraps. An entry is live when it is valid and (T − last) mod 2^16 ≤ FORGET,
 and expired when it is valid and not live. An expired entry counts as free.
-A request is judged with the table time of cycle R + 4 for a request taken
-in its own cycle, and of cycle R + 5 for a port B request that waited for
-port A (section Pipeline). The table time of a cycle counts the ticks of all
-earlier cycles.
+A request that the table takes in cycle A (R + 2 to R + 4, section Pipeline)
+is judged with the table time of cycle A + 2. The table time of a cycle counts
+the ticks of all earlier cycles.
 
 Decision rules
 ~~~~~~~~~~~~~~
@@ -255,14 +263,13 @@ every row that moves base clears the trial.
      - not stored(s)
      - set seen(s), set stored(s) if ``stored``, trial clear, refresh
    * - C2
-     - trial set, td ≤ 15 and tseen of the other LAN set at s (confirm)
+     - trial set, td ≤ 63 and tseen of the other LAN set at s (confirm)
      - 0
      - not tstored(s)
-     - base = tbase, seen = tseen A or tseen B, stored = tstored, both for
-       tbase − 15 to tbase and clear for older numbers; then as C1; trial
-       clear, refresh
+     - base = tbase, seen = tseen A or tseen B, stored = tstored; then as C1;
+       trial clear, refresh
    * - C3
-     - trial set and td ≤ 15
+     - trial set and td ≤ 63
      - not tseen l (s)
      - not tstored(s)
      - set tseen l (s), set tstored(s) if ``stored``; no refresh;
@@ -278,7 +285,7 @@ every row that moves base clears the trial.
      - 1
      - 1
      - when trial is set and 1 ≤ ta ≤ 32,767: clear the trial bits of tbase + 1
-       to s (all when ta ≥ 16); otherwise clear all trial bits and set trial;
+       to s (all when ta ≥ 64); otherwise clear all trial bits and set trial;
        then tbase = s, set tseen l (s), tstored(s) = ``stored``; no refresh;
        OUT_OF_WINDOW counts
 
@@ -295,10 +302,14 @@ a number in the trial window confirms it (C2): it is discarded as a duplicate
 and the trial becomes the main window. For example, with base 5,000 and the
 node restarted at 0, LAN B 12 µs behind LAN A: A0, A1 and A2 are accepted
 (C5), B0 confirms (C2, base becomes 2) and is discarded, and every later pair
-is delivered once. The trial window covers 16 numbers, so a restart is
-followed when the LAN skew is under 16 frames of the node. A one-LAN backlog
-older than the window never confirms: it is delivered, counted out of window,
-never refreshes, and never moves base backwards. A live main window clears the
+is delivered once. The trial window covers 64 numbers, as the main window
+does, so a restart is followed for every LAN skew that the main window
+follows: the copy of frame n on the later LAN may come after the copy of
+frame n + 63 on the earlier LAN. With a skew of 64 frames or more the later
+copy falls behind the trial, opens it again and is delivered a second time,
+as an out-of-window frame is in normal operation. A one-LAN backlog older than
+the window never confirms: it is delivered, counted out of window, never
+refreshes, and never moves base backwards. A live main window clears the
 trial (C1, C4).
 
 Allocation (N1) picks the set with more free ways, bank 0 when both have the
@@ -328,20 +339,61 @@ Pipeline
 ~~~~~~~~
 
 A request is registered in cycle R + 1, where its hashes and PRP test are
-formed. In cycle R + 2 the arbiter takes port A, else port B, else a due
-sweep, and reads both banks. When both ports request in the same cycle,
-port B waits one cycle and is taken in R + 3. The read data arrives in the
-next cycle, entries are matched in the cycle after, the decision is made in
-the next and the table is written in the last. Every access sees the result
-of every access taken before it, including the one taken in the cycle just
-before, so the same frame ending on both ports in one cycle (the usual case)
-is decided as if the two requests came far apart, port A first. A request
-that did not wait has its verdict held one cycle, so every verdict is on
-``o_verdict`` in R + 7.
+formed, and waits for the table from cycle R + 2. The table takes an access at
+most every second cycle. In a cycle in which it took none in the cycle before,
+the arbiter takes port A, else port B, else a due sweep, and reads both banks.
+A sweep is taken only when no request is waiting or registered, so it never
+delays a request. A request therefore waits at most two cycles (port B when
+both ports request in one cycle) and is taken in cycle A, one of R + 2, R + 3
+and R + 4. Requests are taken in the order in which they were made, port A
+first within a cycle.
 
-Each bank is four one-read one-write RAMs of 256 entries of 274 bits, one per
-way, each built from ten 128 x 64 register-file macros (80 macros in all).
-The stash is held in flops.
+The stages of an access taken in cycle A are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Cycle
+     - Stage
+     - Work
+   * - A
+     - read
+     - both banks are read at sets H0 and H1
+   * - A + 1
+     - read bypass
+     - the write presented in cycle A (which the read missed) and the write
+       in flight are laid over the read data
+   * - A + 2
+     - match
+     - the write in flight is laid over the ways and the stash, MACs are
+       compared and the live rule is applied at the table time of this cycle
+   * - A + 3
+     - decide
+     - the write in flight, that of the access taken in A − 2, is laid over
+       the candidates; the hit, its entry, the window row and the placement of
+       a new node are registered
+   * - A + 4
+     - update
+     - the window update, the table write, the verdict and the counter events
+       are formed from registers only
+   * - A + 5
+     - write
+     - the ways and the stash are written
+
+Every access sees the result of every access taken before it, so the same
+frame ending on both ports in one cycle (the usual case) is decided as if the
+two requests came far apart, port A first. Because accesses are at least two
+cycles apart, the write of the access ahead reaches the decide stage from a
+register and the update stage needs no bypass, so no state feeds back within
+one cycle. The verdict formed in the update stage is held for 2, 1 or 0
+cycles, for a wait of 0, 1 or 2 cycles, so every verdict is on ``o_verdict``
+in R + 9. Frame ends of one port are at least ``DD_LAT_MAX`` + 8 cycles apart
+and about 390 cycles apart at line rate, so the table has ample throughput.
+
+Each bank is four one-read one-write RAMs of 256 entries of 418 bits, one per
+way, each built from fourteen 128 x 64 register-file macros (112 macros in
+all). The stash is held in flops.
 
 Registers
 ~~~~~~~~~

@@ -77,7 +77,9 @@ module tbr_dd_decide
 
   assign hit_vec   = own & live;
   assign hit       = |hit_vec;
-  assign hit_entry = |(hit_vec & ahead_put) ? i_ahead.data : i_own_entry;
+  // At most one candidate holds the node, so the entry is chosen by the MAC
+  // alone and the live rule stays off the path to the window row.
+  assign hit_entry = |(own & ahead_put) ? i_ahead.data : i_own_entry;
 
   // ===========================================================================
   // Window row
