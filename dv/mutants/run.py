@@ -6,7 +6,8 @@
 the simulator (a failed check, assertion or the cycle watchdog). A mutant
 whose copy does not build, or whose line has changed, is reported and fails
 the run until its row is removed. A surviving mutant fails the run unless its
-row carries a waiver with a reason.
+row carries a waiver with a reason; a waiver that begins "proved equivalent"
+records an equivalence proof and is not one of the two waivers allowed.
 """
 
 import concurrent.futures
@@ -77,13 +78,20 @@ def main():
             print(f"{row['id']} {row['unit']:9s} {row['file']}:{row['line']} {row['operator']:12s} {outcome}",
                   flush=True)
     killed = sum(1 for _, outcome in results if outcome == "killed")
-    waived = [(r, o) for r, o in results if o.startswith("survived") and r["waiver"] != "-"]
-    bad = [(r, o) for r, o in results if o != "killed" and (r, o) not in waived]
+    # a survivor proved equivalent is no waiver and does not count to the two
+    proved = [(r, o) for r, o in results
+              if o.startswith("survived") and r["waiver"].startswith("proved equivalent")]
+    waived = [(r, o) for r, o in results if o.startswith("survived") and r["waiver"] != "-" and
+              (r, o) not in proved]
+    bad = [(r, o) for r, o in results if o != "killed" and (r, o) not in waived and (r, o) not in proved]
+    for row, outcome in proved:
+        print(f"equivalent: {row['id']} {outcome}: {row['waiver']}")
     for row, outcome in waived:
         print(f"waived: {row['id']} {outcome}: {row['waiver']}")
     for row, outcome in bad:
         print(f"failed: {row['id']} {outcome}")
-    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} not killed")
+    print(f"mutants: {killed} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
+          f"{len(bad)} not killed")
     if len(waived) > 2:
         print("more than two waivers")
         return 1
