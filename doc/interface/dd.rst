@@ -371,8 +371,9 @@ The stages of an access taken in cycle A are listed below.
    * - A + 3
      - decide
      - the write in flight, that of the access taken in A − 2, is laid over
-       the candidates; the hit, its entry, the window row and the placement of
-       a new node are registered
+       the candidates, and an entry it writes is judged by the live rule at
+       the table time of the match stage; the hit, its entry, the window row
+       and the placement of a new node are registered
    * - A + 4
      - update
      - the window update, the table write, the verdict and the counter events
@@ -483,9 +484,9 @@ Model checking
 ~~~~~~~~~~~~~~
 
 Two Murphi models in ``dv/murphi`` check the decision rules and the decision
-pipeline. ``make model`` runs both through ``dv/murphi/run.sh`` in about two
-minutes. The table lists what each model holds, what it checks and what it
-leaves out.
+pipeline. ``make model`` runs both through ``dv/murphi/run.sh``. The table
+lists what each model holds, what it checks and what it leaves out, with the
+size and time of a run on two threads.
 
 .. list-table::
    :header-rows: 1
@@ -498,10 +499,13 @@ leaves out.
    * - ``dd_msg``
      - One node on two LANs, decided by the rows N1 and C1 to C5 with the bit
        positions of the RTL. Sequence numbers modulo 32, a window of 4 and a
-       trial window of 4. Each LAN holds up to two live copies, and a copy
-       may pass the one ahead of it once. One copy may be lost, one LAN may
-       go out and return with a backlog of up to six frames, and the node may
-       restart twice. 1,178,543 states.
+       trial window of 4. Each LAN holds up to four live copies, and a copy
+       may pass the one ahead of it once. While a new stream is not yet
+       confirmed, the sender keeps every copy in flight less than a window
+       behind the newest frame, so the LAN skew reaches the whole window and
+       no more. One copy may be lost, one LAN may go out and return with a
+       backlog of up to six frames, and the node may restart once.
+       774,329 states in 177 s.
      - A frame among the last four sent reaches the host (``host_accept``
        with ``stored``) and supervision at most once. The first stored copy
        of every frame reaches the host and the first copy supervision. The
@@ -510,22 +514,30 @@ leaves out.
        behind base. A message that its state does not expect is an error.
        No deadlock.
      - Time: expiry appears only as a reboot longer than the forget time,
-       which forgets the entry. Other nodes and the table.
+       which forgets the entry. A second restart, cut to keep the run under
+       five minutes (with two restarts the run passed 2,400,000 states in
+       seven minutes without an error and was stopped). Other nodes and the
+       table.
    * - ``dd_pipe``
      - The pipeline cycle by cycle from the request register to the write:
        RAMs that return old data in their write cycle, the write log, the
-       bypasses of the read, match and decision stages, the sweep, free
-       ticks and port B waiting for port A. One set of one way in each bank
-       and one stash entry for four nodes. 1,856,818 states.
+       bypasses of the read, match and decide stages, the update stage without
+       a bypass, one access every second cycle with port A first, the sweep
+       only when no request waits or is registered, and free ticks. One set of
+       one way in each bank and one stash entry for four nodes.
+       294,668 states in 225 s.
      - Each verdict equals that of a golden table that takes the accesses one
        at a time, in decision order, at their own table time. The table
        equals the golden table whenever the pipeline is empty. At most one
-       valid entry per node. Every verdict comes exactly 7 cycles after its
-       request.
+       valid entry per node. No two accesses are in neighbouring stages.
+       Every verdict comes exactly 9 cycles after its request, after a wait
+       of at most two cycles.
      - The window rules: the record is a one-bit update counter, and whether
        a hit refreshes last-seen follows the counter. More than one way per
-       set, table time modulo 3 with FORGET 1 and at most two ticks, one
-       access per port and one sweep in flight, counters and registers.
+       set, one access per port and one sweep in flight, counters and
+       registers. Time is cut to one tick, with stamps modulo 3 and an entry
+       live while its age is 0. With two ticks and an age of 1 the run passed
+       1,630,000 states in 15 minutes without an error and was stopped.
 
 While the rules were settled, the message model found the cases below. Each
 has a test in ``dd_model_cases``, and the review cases have theirs in
@@ -546,10 +558,22 @@ has a test in ``dd_model_cases``, and the review cases have theirs in
      - Every main-window decision (C1, C4) closes the trial.
    * - A trial window narrower than the spread of the two LANs (skew and a
        passed copy) lost the other LAN's bit, and frames were delivered
-       twice.
-     - The trial covers 16 frames of the node. A larger skew at a restart
-       delivers each frame of the new stream from both LANs until the entry
-       expires (limit, tested).
+       twice. With a trial of 2 in a window of 4, the run gives this
+       counterexample after 33,812 states: LAN A delivers the first and the
+       third frame of the new stream, and LAN B's first frame falls behind
+       the trial, opens it again and reaches supervision a second time.
+     - The trial window is as wide as the main window, so a restart is
+       followed at every skew that the main window follows (``dd_restart_skew``
+       at skews of 15, 16, 40 and 63 frames on both LAN orders).
+   * - With the trial as wide as the window but the skew not bounded, LAN B
+       delivered frame 4 of the new stream while LAN A's frame 0 was still in
+       flight (one copy lost and two passed). LAN A's frame 0 fell behind the
+       trial, opened it again and cleared LAN B's bits, so frame 2 reached
+       supervision twice.
+     - A skew of a window or more is out of window, as in normal operation:
+       the late copy is delivered again (limit, tested with a skew of 64 in
+       ``dd_model_cases``). The model bounds the skew at the window while a
+       new stream is unconfirmed.
    * - A restart whose new numbers reach the old window before the other LAN
        confirms them: the new frames meet the old seen and stored bits and are
        discarded, or are delivered again after the confirmation.
@@ -564,31 +588,41 @@ has a test in ``dd_model_cases``, and the review cases have theirs in
      - A reboot lasts far longer than the LAN delay, so the model restarts
        only with no copy in flight (limit, tested).
    * - An outage of one LAN during a restart makes the skew unbounded.
-     - As a skew larger than the trial window. The model starts no outage
-       before the new stream is confirmed.
+     - As a skew larger than the window. The model starts no outage before
+       the new stream is confirmed.
+
+The pipeline model found one case when the decision was split over two
+stages. The decide stage judged the entry written by the access ahead with
+the rule of the earlier pipeline, in which that write was one cycle ahead and
+at most one tick older. Two cycles ahead, two ticks can pass, and the entry
+was taken as live after it had expired. The decide stage now judges the
+written entry with the live rule at its own table time.
 
 Both models were also run against single faults of the design, each of which
-gives a counterexample in seconds. In the message model: a copy that a ring
-dropped sets no seen bit (supervision gets a frame twice), C1 leaves the trial
-open (an old trial is confirmed), and the ahead row before the trial rows (a
-frame is delivered twice). In the pipeline model: no bypass of the access one
-ahead (the same frame ending on both ports in one cycle is decided wrongly),
-no write log in the read bypass, no bypass in the match stage, the live rule
-of the write one ahead without the tick case or with ≤ in place of <, and no
+gave a counterexample in seconds. In the message model, in its earlier form
+with two live copies per LAN and two restarts (these runs were not repeated):
+a copy that a ring dropped sets no seen bit (supervision gets a frame twice),
+C1 leaves the trial open (an old trial is confirmed), and the ahead row before
+the trial rows (a frame is delivered twice). In the pipeline model, on the
+earlier one-stage decision (not repeated): no bypass of the access one ahead,
+no write log in the read bypass, no bypass in the match stage, and no
 invalidation of the node's own expired entry (two valid entries hold one
-node).
+node). On the two-stage decision, two faults were run again: without the
+bypass of the decide stage the run fails after 2,806 states (a verdict
+differs from the golden table), and with a sweep taken while a request is
+registered it fails after 7,759 states (the verdict latency is not fixed).
 
 Proofs
 ~~~~~~
 
 The SymbiYosys proofs in ``dv/formal/dd`` run the unit at its proof size,
 chosen by the define ``TBR_DD_PROOF_SIZE``: two sets of one way in each bank
-and two stash entries, which hold any four nodes, an 8-frame window, a 4-frame
-trial window, 5-bit sequence numbers and a sweep due every 8 cycles. The
+and two stash entries, which hold any four nodes, an 8-frame window, an
+8-frame trial window, 5-bit sequence numbers and a sweep due every 8 cycles. The
 harness gives four nodes arbitrary distinct MACs. Both ports end frames of
 these nodes with free sequence numbers, LanIds, lengths, status, stored flags
 and PRP trailers or none. Requests start when the table clear after reset is
-done, requests of one port are at least 9 cycles apart, and the register bus
+done, requests of one port are at least 11 cycles apart, and the register bus
 is idle. One (node, sequence number) pair, chosen freely, is watched, and when
 both ports have a verdict in one cycle port A's counts first. Both proofs are
 bounded at 20 cycles from reset, which hold two requests of each port: both
@@ -605,7 +639,7 @@ sweeps between them. ``make formal`` runs them. The table lists them.
    * - ``dd_first.sby``
      - The first stored copy of the pair reaches the host (``host_accept``)
        and its first copy reaches supervision. Every request gets its verdict
-       exactly 7 cycles later.
+       exactly 9 cycles later.
      - All four nodes free, free millisecond ticks.
    * - ``dd_once.sby``
      - Within its window the pair reaches the host (``host_accept`` with

@@ -24,8 +24,8 @@ const
   ENTRY_N : 3;    -- the RAM ways, then the stash entry
   STASH   : 2;
   TIME_N  : 3;    -- millisecond stamp modulus
-  TICK_N  : 2;    -- ticks in one run
-  FORGET  : 1;    -- live while age <= FORGET
+  TICK_N  : 1;    -- ticks in one run
+  FORGET  : 0;    -- live while age <= FORGET
   CNT_N   : 2;    -- a lost or doubled update flips the parity
   LAT     : 9;    -- request to verdict
   LAG_MAX : 2;    -- cycles a request may wait for the table
