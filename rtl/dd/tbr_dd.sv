@@ -40,9 +40,20 @@ module tbr_dd
       .o_forget    (forget)
   );
 
+  // the oldest last-seen time that is still live, in step with now_r
+  logic [TIME_W-1:0] now_next;
+  logic [TIME_W-1:0] oldest_r;
+
+  assign now_next = i_tick_ms ? now_r + 1'b1 : now_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) now_r <= '0;
-    else if (i_tick_ms) now_r <= now_r + 1'b1;
+    if (!i_rst_n) begin
+      now_r    <= '0;
+      oldest_r <= '0 - FORGET_RESET;
+    end else begin
+      now_r    <= now_next;
+      oldest_r <= now_next - forget;
+    end
   end
 
   // ===========================================================================
@@ -76,6 +87,7 @@ module tbr_dd
   logic    [ENTRY_N-1:0] dec_live;
   entry_t                dec_own_entry;
   logic    [ TIME_W-1:0] dec_now;
+  logic    [ TIME_W-1:0] dec_oldest;
   logic    [ BANK_N-1:0] dec_ahead_set_eq;
   logic                  dec_ahead_mac_eq;
 
@@ -88,7 +100,7 @@ module tbr_dd
       .i_write       (write_r),
       .i_update_acc  (judge_r.acc),
       .i_now         (now_r),
-      .i_forget      (forget),
+      .i_oldest      (oldest_r),
       .o_acc         (dec_acc),
       .o_cand        (dec_cand),
       .o_valid       (dec_valid),
@@ -96,6 +108,7 @@ module tbr_dd
       .o_live        (dec_live),
       .o_own_entry   (dec_own_entry),
       .o_now         (dec_now),
+      .o_oldest      (dec_oldest),
       .o_ahead_set_eq(dec_ahead_set_eq),
       .o_ahead_mac_eq(dec_ahead_mac_eq),
       .o_stash_used  (stash_used)
@@ -118,9 +131,9 @@ module tbr_dd
       .i_live        (dec_live),
       .i_own_entry   (dec_own_entry),
       .i_now         (dec_now),
+      .i_oldest      (dec_oldest),
       .i_ahead_set_eq(dec_ahead_set_eq),
       .i_ahead_mac_eq(dec_ahead_mac_eq),
-      .i_forget      (forget),
       .i_ahead       (write_r),
       .o_judge       (dec_judge)
   );

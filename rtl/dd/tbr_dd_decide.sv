@@ -14,9 +14,9 @@ module tbr_dd_decide
     input logic    [ENTRY_N-1:0] i_live,
     input entry_t                i_own_entry,
     input logic    [ TIME_W-1:0] i_now,
+    input logic    [ TIME_W-1:0] i_oldest,
     input logic    [ BANK_N-1:0] i_ahead_set_eq,
     input logic                  i_ahead_mac_eq,
-    input logic    [ TIME_W-1:0] i_forget,
 
     // the access ahead, writing in this cycle
     input write_t i_ahead,
@@ -47,7 +47,7 @@ module tbr_dd_decide
   end
 
   // the entry just written is judged at the time of this access
-  assign ahead_live = (TIME_W'(i_now - i_ahead.data.last) <= i_forget);
+  assign ahead_live = time_live(i_ahead.data.last, i_oldest, i_now);
 
   always_comb begin
     for (int e = 0; e < ENTRY_N; e++) begin
@@ -73,47 +73,65 @@ module tbr_dd_decide
 
   logic   [ENTRY_N-1:0] hit_vec;
   logic                 hit;
+  logic                 pick_ahead;
   entry_t               hit_entry;
 
-  assign hit_vec   = own & live;
-  assign hit       = |hit_vec;
+  assign hit_vec    = own & live;
+  assign hit        = |hit_vec;
   // At most one candidate holds the node, so the entry is chosen by the MAC
   // alone and the live rule stays off the path to the window row.
-  assign hit_entry = |(own & ahead_put) ? i_ahead.data : i_own_entry;
+  assign pick_ahead = |(own & ahead_put);
+  assign hit_entry  = pick_ahead ? i_ahead.data : i_own_entry;
 
   // ===========================================================================
   // Window row
   // ===========================================================================
 
-  logic [SEQ_W-1:0] ahead;
-  logic [SEQ_W-1:0] behind;
-  logic [SEQ_W-1:0] trial_ahead;
-  logic [SEQ_W-1:0] trial_behind;
-  logic [WIN_N-1:0] tseen_other;
-  logic             in_window;
-  logic             in_trial;
-  logic             confirm;
-  logic             is_ahead;
-  row_e             row;
+  // The row is formed for both entries that can hold the node, the stored one
+  // and the one the access ahead writes, and chosen last, so the distances
+  // start from registers.
+  function automatic rule_t window_rule(input entry_t entry, input logic [SEQ_W-1:0] seq,
+                                        input logic port);
+    logic  [SEQ_W-1:0] ahead;
+    logic  [SEQ_W-1:0] behind;
+    logic  [SEQ_W-1:0] trial_ahead;
+    logic  [SEQ_W-1:0] trial_behind;
+    logic  [WIN_N-1:0] tseen_other;
+    logic              in_window;
+    logic              in_trial;
+    logic              confirm;
+    logic              is_ahead;
+    rule_t             rule;
 
-  assign ahead        = i_acc.seq - hit_entry.base;
-  assign behind       = hit_entry.base - i_acc.seq;
-  assign trial_ahead  = i_acc.seq - hit_entry.tbase;
-  assign trial_behind = hit_entry.tbase - i_acc.seq;
-  assign tseen_other  = i_acc.port ? hit_entry.tseen_a : hit_entry.tseen_b;
+    ahead        = seq - entry.base;
+    behind       = entry.base - seq;
+    trial_ahead  = seq - entry.tbase;
+    trial_behind = entry.tbase - seq;
+    tseen_other  = port ? entry.tseen_a : entry.tseen_b;
 
-  assign in_window    = (behind <= SEQ_W'(WIN_N - 1));
-  assign in_trial     = hit_entry.trial && (trial_behind <= SEQ_W'(WIN_N - 1));
-  assign confirm      = in_trial && tseen_other[i_acc.seq[POS_W-1:0]];
-  assign is_ahead     = (ahead != '0) && !ahead[SEQ_W-1];
+    in_window    = (behind <= SEQ_W'(WIN_N - 1));
+    in_trial     = entry.trial && (trial_behind <= SEQ_W'(WIN_N - 1));
+    confirm      = in_trial && tseen_other[seq[POS_W-1:0]];
+    is_ahead     = (ahead != '0) && !ahead[SEQ_W-1];
 
-  always_comb begin
-    if (in_window) row = ROW_C1;
-    else if (confirm) row = ROW_C2;
-    else if (in_trial) row = ROW_C3;
-    else if (is_ahead) row = ROW_C4;
-    else row = ROW_C5;
-  end
+    if (in_window) rule.row = ROW_C1;
+    else if (confirm) rule.row = ROW_C2;
+    else if (in_trial) rule.row = ROW_C3;
+    else if (is_ahead) rule.row = ROW_C4;
+    else rule.row = ROW_C5;
+    rule.ahead_far   = (ahead[SEQ_W-1:POS_W] != '0);
+    rule.trial_shift = entry.trial && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
+    rule.trial_far   = (trial_ahead[SEQ_W-1:POS_W] != '0);
+    return rule;
+  endfunction
+
+  rule_t rule;
+
+  assign rule = pick_ahead ? window_rule(
+      i_ahead.data, i_acc.seq, i_acc.port
+  ) : window_rule(
+      i_own_entry, i_acc.seq, i_acc.port
+  );
 
   // ===========================================================================
   // Placement of a new node
@@ -163,19 +181,16 @@ module tbr_dd_decide
   // ===========================================================================
 
   always_comb begin
-    o_judge             = '0;
-    o_judge.acc         = i_acc;
-    o_judge.hit         = hit;
-    o_judge.hit_vec     = hit_vec;
-    o_judge.entry       = hit_entry;
-    o_judge.row         = row;
-    o_judge.ahead_far   = (ahead[SEQ_W-1:POS_W] != '0);
-    o_judge.trial_shift = hit_entry.trial && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
-    o_judge.trial_far   = (trial_ahead[SEQ_W-1:POS_W] != '0);
-    o_judge.place       = place;
-    o_judge.kill        = own & ~place;
-    o_judge.aged        = i_cand & valid & ~live;
-    o_judge.now         = i_now;
+    o_judge         = '0;
+    o_judge.acc     = i_acc;
+    o_judge.hit     = hit;
+    o_judge.hit_vec = hit_vec;
+    o_judge.entry   = hit_entry;
+    o_judge.rule    = rule;
+    o_judge.place   = place;
+    o_judge.kill    = own & ~place;
+    o_judge.aged    = i_cand & valid & ~live;
+    o_judge.now     = i_now;
   end
 
 endmodule

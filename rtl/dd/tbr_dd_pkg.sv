@@ -139,16 +139,20 @@ package tbr_dd_pkg;
     ROW_C5 = 3'd5   // behind the window, trial moves or opens
   } row_e;
 
+  typedef struct packed {
+    row_e row;
+    logic ahead_far;    // C4 passes the whole window
+    logic trial_shift;  // C5 moves an open trial ahead
+    logic trial_far;    // and passes the whole trial
+  } rule_t;
+
   // first decision stage to second
   typedef struct packed {
     access_t            acc;
     logic               hit;
     logic [ENTRY_N-1:0] hit_vec;
-    entry_t             entry;        // node entry of a hit
-    row_e               row;
-    logic               ahead_far;    // C4 passes the whole window
-    logic               trial_shift;  // C5 moves an open trial ahead
-    logic               trial_far;    // and passes the whole trial
+    entry_t             entry;    // node entry of a hit
+    rule_t              rule;
     logic [ENTRY_N-1:0] place;
     logic [ENTRY_N-1:0] kill;
     logic [ENTRY_N-1:0] aged;
@@ -170,6 +174,18 @@ package tbr_dd_pkg;
       end
     end
     return crc[SET_W-1:0];
+  endfunction
+
+  // An entry is live while last lies in the circular span from the oldest
+  // live time to now, both included. The oldest time is formed once a cycle,
+  // so no subtraction is needed for each entry.
+  function automatic logic time_live(input logic [TIME_W-1:0] last, input logic [TIME_W-1:0] oldest,
+                                     input logic [TIME_W-1:0] now);
+    logic from_oldest;
+    logic to_now;
+    from_oldest = (last >= oldest);
+    to_now      = (last <= now);
+    return (oldest <= now) ? (from_oldest && to_now) : (from_oldest || to_now);
   endfunction
 
   // positions lo to hi of a circular bitmap, both included

@@ -22,7 +22,7 @@ module tbr_dd_table
 
     // settings and time
     input logic [TIME_W-1:0] i_now,
-    input logic [TIME_W-1:0] i_forget,
+    input logic [TIME_W-1:0] i_oldest,
 
     // decision stage
     output access_t               o_acc,
@@ -32,6 +32,7 @@ module tbr_dd_table
     output logic    [ENTRY_N-1:0] o_live,
     output entry_t                o_own_entry,
     output logic    [ TIME_W-1:0] o_now,
+    output logic    [ TIME_W-1:0] o_oldest,
     output logic    [ BANK_N-1:0] o_ahead_set_eq,
     output logic                  o_ahead_mac_eq,
 
@@ -233,16 +234,14 @@ module tbr_dd_table
 
   // the written entry is compared beside the stored ones, not behind a mux
   assign m_write_own  = (m_acc.kind == KIND_PORT) && (i_write.data.mac == m_acc.mac);
-  assign m_write_live = (TIME_W'(i_now - i_write.data.last) <= i_forget);
+  assign m_write_live = time_live(i_write.data.last, i_oldest, i_now);
 
   always_comb begin
     entry_t own_stored;
     own_stored = '0;
     for (int e = 0; e < ENTRY_N; e++) begin
-      logic [TIME_W-1:0] age;
-      logic              valid;
-      logic              own;
-      age   = i_now - m_stored[e].last;
+      logic valid;
+      logic own;
       valid = m_cand[e] && m_stored[e].valid;
       own   = valid && (m_acc.kind == KIND_PORT) && (m_stored[e].mac == m_acc.mac);
       if (m_put[e]) begin
@@ -256,7 +255,7 @@ module tbr_dd_table
       end else begin
         m_valid[e] = valid;
         m_own[e]   = own;
-        m_live[e]  = valid && (age <= i_forget);
+        m_live[e]  = valid && time_live(m_stored[e].last, i_oldest, i_now);
         if (own) own_stored = own_stored | m_stored[e];
       end
     end
@@ -291,6 +290,7 @@ module tbr_dd_table
     o_live            <= m_live;
     o_own_entry       <= m_own_entry;
     o_now             <= i_now;
+    o_oldest          <= i_oldest;
 
     // the access now in the update stage writes while this one decides
     for (int bank = 0; bank < BANK_N; bank++) begin

@@ -28,10 +28,10 @@ module tbr_dd_update
 
   tbr_dd_window u_window (
       .i_entry        (i_judge.entry),
-      .i_row          (i_judge.row),
-      .i_ahead_far    (i_judge.ahead_far),
-      .i_trial_shift  (i_judge.trial_shift),
-      .i_trial_far    (i_judge.trial_far),
+      .i_row          (i_judge.rule.row),
+      .i_ahead_far    (i_judge.rule.ahead_far),
+      .i_trial_shift  (i_judge.rule.trial_shift),
+      .i_trial_far    (i_judge.rule.trial_far),
       .i_seq          (acc.seq),
       .i_port         (acc.port),
       .i_stored       (acc.stored),
