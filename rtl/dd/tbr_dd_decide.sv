@@ -27,7 +27,7 @@ module tbr_dd_decide
   localparam int unsigned BANK_ENTRY_N = BANK_N * WAY_N;
 
   // ===========================================================================
-  // Candidates after the write one ahead
+  // Candidates after the write of the access ahead
   // ===========================================================================
 
   logic [ENTRY_N-1:0] ahead_put;

@@ -97,7 +97,7 @@ module tbr_dd_front
   // ===========================================================================
 
   // The table takes an access at most every second cycle, so that the first
-  // decision stage of an access sees the write of the one ahead as a register.
+  // decision stage of an access sees the write of the access ahead as a register.
   access_t [PORT_N-1:0] pend_r;
   logic    [PORT_N-1:0] take;
   logic                 busy_r;
