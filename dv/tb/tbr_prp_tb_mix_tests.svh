@@ -26,6 +26,15 @@ int mix_reads;
 longint mix_wire_bytes[2];
 realtime mix_rx_end;
 
+longint mix_tx_stalls;
+longint mix_rx_stalls;
+
+// cycles in which a stream beat waited for tready
+always @(posedge core_clk) begin
+  if (host_tx_if.tvalid === 1'b1 && host_tx_if.tready !== 1'b1) mix_tx_stalls++;
+  if (host_rx_if.tvalid === 1'b1 && host_rx_if.tready !== 1'b1) mix_rx_stalls++;
+end
+
 // byte times each receive port was busy, preamble and gap included
 always @(negedge rx_clk_a) if (rx_a_if.rx_dv === 1'b1) mix_wire_bytes[0]++;
 always @(negedge rx_clk_b) if (rx_b_if.rx_dv === 1'b1) mix_wire_bytes[1]++;
@@ -305,6 +314,10 @@ task automatic test_mix_random();
   $display("MEASURE mix_rx_load_percent %0.1f %0.1f (preamble and data, gaps excluded)",
            100.0 * load[0], 100.0 * load[1]);
   check(load[0] > 0.6 && load[1] > 0.6, "stimulus: the receive ports were not near line rate");
+  $display("backpressure: host transmit stream %0d cycles, host receive stream %0d cycles",
+           mix_tx_stalls, mix_rx_stalls);
+  check(mix_tx_stalls > 0 && mix_rx_stalls > 0,
+        "stimulus: a host stream never waited for tready");
   $display(
       "mix: rx frames %0d, host tx frames %0d, events %0d, steps %0d, rate changes %0d, reads %0d, sub commits %0d, pub frames %0d %0d",
       mix_rx_frames, mix_host_frames, mix_events, mix_steps, mix_rates, mix_reads,
