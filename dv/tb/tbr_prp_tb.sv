@@ -221,6 +221,9 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_tx2_tests.svh"
   `include "tbr_prp_tb_fw_tests.svh"
   `include "tbr_prp_tb_sub_tests.svh"
+  `include "tbr_prp_tb_rx2_tests.svh"
+  `include "tbr_prp_tb_sub2_tests.svh"
+  `include "tbr_prp_tb_mix_tests.svh"
 
   initial begin
     int unsigned seed;
