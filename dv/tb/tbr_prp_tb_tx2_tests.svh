@@ -873,6 +873,9 @@ endtask
 // A trip while firmware rewrites the publication's template
 // ===========================================================================
 
+// latest offer of copy 0 after the trip edge at the pin
+localparam real TRIP_TO_DISPATCH_NS = 72.0;
+
 function automatic bytes_t template_variant(bytes_t data, int variant);
   bytes_t changed;
   changed                   = data;
@@ -948,9 +951,11 @@ task automatic test_tx_tpl_rewrite();
       if (entry.alt) new_frames++;
       else old_frames++;
       if (t_trip >= t_commit && t_trip <= t_done) during_copy++;
-      if (t_trip < t_commit) begin
-        check(!entry.alt, $sformatf("round %0d: trip before the commit sent the new template", round
-              ));
+      // A commit that arrives before the dispatch is offered copies first, so
+      // only a dispatch offered before the commit write must find the old template.
+      if (t_trip + TRIP_TO_DISPATCH_NS < t_commit) begin
+        check(!entry.alt, $sformatf(
+              "round %0d: dispatch offered before the commit sent the new template", round));
       end
       if (t_trip > t_done) begin
         check(entry.alt, $sformatf(
