@@ -1219,6 +1219,7 @@ task automatic test_tx_reset_domains();
   bit                 ready_first;
   logic        [31:0] value;
   realtime            t_reset;
+  realtime            t_back;
   string              outcomes;
 
   tx_check.log_pub        = 1;
@@ -1250,6 +1251,7 @@ task automatic test_tx_reset_domains();
   for (int port = 0; port < 2; port++) begin
     traffic_around_reset(10 + port, item_a, item_b);
     tx_reset_first_access(port, 0, outcome);
+    t_back = $realtime;
     outcomes = {
       outcomes, $sformatf(" tx_%s=%s", port == 0 ? "A" : "B", outcome ? "sent" : "not sent")
     };
@@ -1258,7 +1260,11 @@ task automatic test_tx_reset_domains();
     drain();
     wait_ns(20_000.0);
   end
-  check(frames_after(0, $realtime - 15_000.0) > 0 && frames_after(1, $realtime - 15_000.0) > 0,
+
+  // A frame is logged when it ends, so a busy LAN may end none within two of
+  // the longest bursts with their gaps.
+  while ($realtime < t_back + 2.0 * 8.0 * (1538 + 12) + 1_000.0) @(posedge core_clk);
+  check(frames_after(0, t_back) > 0 && frames_after(1, t_back) > 0,
         "a LAN sends nothing after its transmit reset");
 
   // core reset with frames on both wires and both ports receiving; in the
