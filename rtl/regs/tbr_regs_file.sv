@@ -264,9 +264,12 @@ module tbr_regs_file
   a_drop_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_event |=> rx_drop_r);
 
-  // o_irq follows the enabled status bits by one cycle
+  // o_irq follows the enabled status bits by one cycle, and a reset cycle
+  // clears it even when the bits were set in that cycle
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (o_irq == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == ($past(
+      i_rst_n
+  ) && $past(
       |(irq_status & irq_enable_r)
   )));
 
