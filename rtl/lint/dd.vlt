@@ -19,7 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_update.sv" -match "*'acc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_decide.sv" -match "*'entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_table.sv" -match "*'i_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_table.sv" -match "*'i_update_acc'*"
-
-// The host ring builds the duplicate-discard request without the VLAN tag
-// flag; the top fills that field from the header extract (tbr_dd_tag).
-lint_off -rule UNDRIVEN -file "*rtl/regs/tbr_regs_ring.sv" -match "*'dd_req_r'*"

@@ -564,6 +564,7 @@ module tbr_regs_ring
       dd_req_r.valid   <= 1'b1;
       dd_req_r.src     <= i_end.src;
       dd_req_r.length  <= i_end.length;
+      dd_req_r.vlan    <= 1'b0;  // set from the header extract by tbr_dd_tag
       dd_req_r.good    <= good;
       dd_req_r.trailer <= i_end.trailer;
       dd_req_r.stored  <= keep || !cls_now.to_host;
