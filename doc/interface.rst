@@ -601,7 +601,10 @@ Duplicate discard
 -----------------
 
 ``tbr_regs`` issues ``dd_req_t`` for a port exactly one cycle after that port's
-frame-end record, with the stored flag of its host ring. ``tbr_dd`` answers
+frame-end record, with the stored flag of its host ring and the ``vlan`` field
+clear. On its way to ``tbr_dd`` the request passes ``tbr_dd_tag``, which sets
+``vlan`` from the tag flag of the port's last header extract (``key.vlan``,
+held in a register that resets to zero) and adds no cycle. ``tbr_dd`` answers
 each request with one ``dd_verdict_t`` on the same port at most
 ``DD_LAT_MAX`` cycles later, in request order. ``host_accept`` commits the frame
 in the host ring. ``sub_accept`` passes it to supervision. A frame whose status

@@ -428,8 +428,9 @@ with a bad status are never kept and never committed.
 
 **Duplicate-discard request.** Exactly one cycle after each frame-end record,
 ``o_dd_req`` of the port is valid for one cycle with the record's source MAC,
-length and trailer, ``good`` set when no status bit is set, and ``stored`` set
-when the ring kept the frame or the frame's ``to_host`` is clear. A request is
+length and trailer, ``good`` set when no status bit is set, ``stored`` set
+when the ring kept the frame or the frame's ``to_host`` is clear, and ``vlan``
+clear (the duplicate-discard side sets it). A request is
 issued for every frame-end record, including frames that were not candidates.
 
 **Verdict.** ``i_verdict`` is registered and acts in the cycle after it
