@@ -328,12 +328,13 @@ that it needs more than 16, so that a node finds the table full, is about
 Aging
 ~~~~~
 
-A sweep access is due every 2,048 cycles and is taken in the first access
-slot in which no port request is waiting or registered. Sweep k visits set
-k mod 256 of both banks and stash entry k mod 16, and invalidates the
-expired entries among them. AGED_OUT counts each. Every set is visited about every 0.9 ms, so an entry
-is gone at most about 1 ms after it expires, well before its 16-bit last-seen
-time wraps at 65.5 s. The sweep also runs while the unit is disabled.
+A sweep access is due every 2,048 cycles and is taken in the first access slot
+in which no port request is waiting or registered. Sweep k visits set k mod
+256 of both banks and stash entry k mod 16, and invalidates the expired
+entries among them. AGED_OUT counts each. Every set is visited about every 0.9
+ms, so an entry is gone at most about 1 ms after it expires, well before its
+16-bit last-seen time wraps at 65.5 s. The sweep also runs while the unit is
+disabled.
 
 Pipeline
 ~~~~~~~~
