@@ -148,3 +148,175 @@ The table lists the cases that held for the plan and what was done.
      - A trial window for the out-of-window stream, confirmed by the other
        LAN, replaces the single candidate.
      - ``dd_reboot``, ``dd_directed`` (restart with LAN B several frames behind)
+
+Findings of a read of the landed design
+=======================================
+
+A read of the RTL, the testbench, the synthesis summary and the README, once
+all eight units ran at the top level, found the faults below. Each was fixed
+at its cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - No VLAN flag reached duplicate discard, so a frame was taken as PRP
+       when its LSDUsize fitted either the untagged or the tagged rule.
+     - medium
+     - The request carries the tag flag of the header extract
+       (``tbr_dd_tag``) and only the rule that fits is applied.
+     - ``dd_vlan``; top level ``rx_vlan_rule``
+   * - D2
+     - A restart was followed only while the LAN skew was under 16 of the
+       node's frames. Past that, every frame of the node reached the host and
+       supervision twice until its entry aged out.
+     - high
+     - The trial window is as wide as the main window and a confirm copies it
+       whole. The message model checks restarts at any skew up to the window.
+     - ``dd_restart_skew``; top level ``rx_reboot_skew`` (skews 15, 16, 40
+       and 63, both LAN orders); ``make model``
+   * - D3
+     - Synthesis counted a run as passing on its layout estimate while 263
+       endpoints were negative at ideal clocks, worst −248.8 ps in a
+       one-cycle loop of the duplicate-discard decision.
+     - high
+     - A run passes only with no negative endpoint. The decision takes one
+       table access every second cycle in two registered stages, verdict at
+       R + 9. The transmit, scheduler, register and supervision paths were
+       cut by precomputation and registered selects.
+     - ``make synth``, ``make synth-<unit>``; ``make model`` (pipeline model)
+   * - D4
+     - The general scoreboard accepted ingress stamps within ±10 ns and did
+       not compare the stamps of expiry and configuration events.
+     - medium
+     - Every top-level test holds ingress stamps to ±4 ns, with the model
+       following steps and rate changes. Event-queue stamps are compared.
+     - every top-level receive test; ``rx_time_steps``
+   * - D5
+     - The express target under normal traffic was measured only in the
+       transmit unit's testbench.
+     - medium
+     - A top-level test saturates both LANs with host frames and measures
+       each copy's added delay.
+     - ``tx_express_load``
+   * - D6
+     - A stopped transmit clock, a trip during a template rewrite and a LAN
+       disabled with copies queued were tested only in the unit testbench.
+     - medium
+     - Top-level tests of each.
+     - ``tx_outage``, ``tx_tpl_rewrite``, ``tx_lan_disable``
+   * - D7
+     - No top-level test ran all 64 publications, all 128 subscriptions or
+       1,024 nodes at once.
+     - medium
+     - Full-size top-level tests.
+     - ``tx_full_size``, ``sub_full``, ``rx_dd_population``
+   * - D8
+     - Change-event queue overflow, reconfiguration under traffic and a core
+       reset in a subscribed frame were not tested at the top level. A frame
+       whose start found the walker's input buffer full was not counted.
+     - medium
+     - Top-level tests, and the CNT_START_LOST counter.
+     - ``sub_evq_overflow``, ``sub_reconfig``, ``sub_core_reset``,
+       ``gsub_burst``, ``sub_start_lost``
+   * - D9
+     - No random test ran every path at once.
+     - medium
+     - A random top-level test on three seeds from random initial state.
+     - ``rx_mix_s1`` to ``rx_mix_s3``
+   * - D10
+     - ``tbr_prp`` had no assertions of its own.
+     - low
+     - Assertions on the configuration bus, dispatch and cancel, and the
+       duplicate-discard request and verdict pairing.
+     - every top-level test
+
+Review of the duplicate-discard change
+======================================
+
+The changes of D1 to D3 alter the duplicate-discard architecture, so they were
+reviewed by a reviewer who had no part in them and read only the requirements
+and the duplicate-discard specification. The table keeps the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - V1
+     - A one-LAN backlog tail leaves a trial open. A reboot within the forget
+       time restarts at a number inside that stale trial, so rule C2 confirms
+       it from the stale bits and the first copies of up to a trial of new
+       frames reach neither host nor supervision.
+     - medium
+     - Open. A trial time stamp that closes a trial older than the largest
+       LAN skew is proposed. Listed in the README's known issues.
+     - none yet
+   * - V2
+     - A pair of copies older than the window, late on both LANs, confirms a
+       trial and moves the window base backwards, so newer frames already
+       delivered are delivered again.
+     - medium
+     - Open. Moving the base only after the main window has been silent for a
+       minimum reboot time is proposed. Listed in the README's known issues.
+     - none yet
+   * - V3
+     - The duplicate-discard proofs bounded at 20 cycles reach no second
+       decision on a port and never the confirm rule.
+     - medium
+     - The proofs were reworked to start from any table state that holds the
+       specification's invariants.
+     - ``make formal`` (``dv/formal/dd``)
+   * - V4
+     - The aging section let a sweep take a slot while a request was
+       registered, which would delay a verdict past R + 9.
+     - low
+     - The specification now states the pipeline's rule (no request waiting
+       or registered), which the RTL and the pipeline model already follow.
+     - pipeline model, ``dd_skew``
+   * - V5
+     - A LAN returning with a backlog during a restart reopens the trial and
+       the whole backlog is delivered again, where normal operation delivers
+       only the part behind the window.
+     - low
+     - Open, with V1.
+     - none yet
+   * - V6
+     - The phase of the first sweep after reset is not stated, so AGED_OUT
+       and STASH_USED cannot be predicted exactly.
+     - low
+     - Open. The tests compare these counters only where no sweep can act.
+     - none
+   * - V7
+     - Which forget time an access in flight uses in each stage is not stated.
+     - low
+     - Open. The specification allows either value for an access in flight.
+     - none
+   * - V8
+     - The ``vlan`` field had no producer in the common interface section.
+     - low
+     - The interface and host-buffer sections now state it.
+     - documentation
+   * - V9
+     - The supervision latency statement counted from the end word, not from
+       the last CRC byte on the wire.
+     - low
+     - Open. The top-level measure ``sub_supervision`` counts from the last
+       CRC byte and reports 49.0 ns against 150 ns.
+     - ``sub_supervision``
+   * - V10
+     - The placement bypass with several free ways per set is exercised by
+       neither the pipeline model nor the proofs, which have one way per set.
+     - low
+     - Open. No directed test aims at this case yet.
+     - none
