@@ -6,6 +6,9 @@
 // and the interval generator. No core property depends on the values they
 // compute, and the interval generator has its own proof, so each is replaced
 // by a free output. The ports are those of the real modules.
+//
+// Each free value is an undriven net, which sby makes free in every cycle. A
+// variable without a driver would read as x and be folded to a constant.
 
 module tbr_gpub_cmul #(
     parameter int unsigned               IN_W    = 38,
@@ -19,7 +22,7 @@ module tbr_gpub_cmul #(
     input  logic [ IN_W-1:0] i_value,
     output logic [OUT_W-1:0] o_value
 );
-  (* anyseq *) logic [OUT_W-1:0] free_value;
+  (* anyseq *) wire [OUT_W-1:0] free_value;
   assign o_value = free_value;
 endmodule
 
@@ -32,7 +35,7 @@ module tbr_gpub_tal
     input  logic [    TIME_W-1:0] i_interval,
     output logic [     TAL_W-1:0] o_tal
 );
-  (* anyseq *) logic [TAL_W-1:0] free_tal;
+  (* anyseq *) wire [TAL_W-1:0] free_tal;
   assign o_tal = free_tal;
 endmodule
 
@@ -47,8 +50,8 @@ module tbr_gpub_interval
     output logic [TIME_W-1:0] o_step,
     output logic              o_cap
 );
-  (* anyseq *)logic [TIME_W-1:0] free_step;
-  (* anyseq *)logic              free_cap;
+  (* anyseq *)wire [TIME_W-1:0] free_step;
+  (* anyseq *)wire              free_cap;
   assign o_step = free_step;
   assign o_cap  = free_cap;
 endmodule
