@@ -649,7 +649,10 @@ reset, and the first dispatch of a second state at cycle 44.
    * - gpub_core_stale
      - Every offered dispatch carries the stNum of the latest event of its
        publication, and nothing of a publication is offered in the cycle of
-       its cancel.
+       its cancel. The cancel follows the issue cycle of every event or
+       disable by one cycle, and an offer holds until it is taken or is
+       withdrawn by a cancel of its publication. The transmit proof
+       (tx_stale) takes these rules of the publisher.
      - 46 cycles
    * - gpub_core_schedule
      - Every state write keeps k at most 36 and equal to the k its interval was

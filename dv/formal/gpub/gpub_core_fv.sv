@@ -329,11 +329,34 @@ module gpub_core_fv
   end
 
 `ifdef CHECK_STALE
+  // With these, the rules below are those that the transmit proof
+  // (dv/formal/tx/tx_stale.sby) takes of the publisher.
+  logic            cancel_due_r = 1'b0;
+  logic      [1:0] cancel_pub_r;
+  logic            offer_wait_r = 1'b0;
+  dispatch_t       offer_r;
+
+  always_ff @(posedge clk) begin
+    cancel_due_r <= rst_n && u_core.issue_valid &&
+                    (u_core.issue_op == OP_EVENT || u_core.issue_op == OP_DISABLE);
+    cancel_pub_r <= u_core.issue_pub;
+    offer_wait_r <= rst_n && dispatch_valid && !dispatch_ready;
+    offer_r <= dispatch;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (dispatch_valid) assert (dispatch.stnum == exp_stnum[dispatch.pub[1:0]]);
       // the cycle of a cancel offers nothing of that publication
       if (cancel.valid && dispatch_valid) assert (dispatch.pub != cancel.pub);
+      // a cancel follows exactly the issue of each event or disable
+      assert (cancel.valid == cancel_due_r);
+      if (cancel_due_r) assert (cancel.pub == PUB_W'(cancel_pub_r));
+      // an offer holds until taken, or is withdrawn by a cancel of its publication
+      if (offer_wait_r) begin
+        assert ((dispatch_valid && dispatch == offer_r) ||
+                (!dispatch_valid && cancel.valid && cancel.pub == offer_r.pub));
+      end
     end
   end
 

@@ -2,7 +2,11 @@
 # gpub_core_stale.sby : scheduler core at 4 publications, stale
 # =============================================================================
 # No dispatch of a state after the cancel of its event: every offered dispatch
-# carries the stNum of the latest event of its publication. Bounded, depth 46.
+# carries the stNum of the latest event of its publication, nothing of a
+# publication is offered in the cycle of its cancel, the cancel follows the
+# issue cycle of every event or disable by one cycle, and an offer holds until
+# it is taken or withdrawn by a cancel of its publication. These are the rules
+# that tx_stale.sby takes of the publisher. Bounded, depth 46.
 #
 # The register block is replaced by free requests under its rules and tbr_tx by
 # an environment that holds ready low for at most one frame (3 cycles) while a
