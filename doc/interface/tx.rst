@@ -651,3 +651,36 @@ its own clock.
        sees the flush, takes the LAN down and empties its queues. The LAN
        comes up again when the reset and the flush handshake have ended, about
        40 ns after the end of the reset. The other LAN is not affected.
+
+Proven properties
+~~~~~~~~~~~~~~~~~
+
+The proof dv/formal/tx/tx_stale.sby (``make formal``) takes ``tbr_tx`` with
+four express and four normal descriptors on each LAN (``TBR_TX_PROOF_SIZE``).
+The builder, both lanes with their queues and choice, and the cancel register
+are those of the RTL. The registers, templates, host path, stamps, transmit
+FIFOs, transmitters and buffer RAMs give free outputs, so LANs go up and down,
+host frames are queued and transmit FIFOs take words or flush in any cycle.
+Each transmitter raises TX_EN and its next-frame request at any time, at most
+once in 92 core cycles (preamble and gap). The publisher is replaced by an
+environment under the rules that gpub_core_stale proves of ``tbr_gpub``: the
+cancel of an event follows its issue cycle by one cycle, an offered dispatch
+carries the latest state of its publication, and an offer holds until it is
+taken or is withdrawn in the cycle of a cancel of its publication.
+
+One publication is watched. Whenever a LAN chooses an express frame of it
+whose state an event has replaced, the transmitter raised TX_EN for that frame
+in a cycle before the issue cycle of that event, so no copy of an old state
+starts after its successor's event, other than one already started. A frame
+more than three states old is never chosen. The proof is bounded at 20
+cycles from reset. The cover task tx_reach shows a copy of the old state
+chosen after the event, a build stopped by a cancel and a choice on the second
+LAN within that depth. A build of the shortest frame takes over 20 cycles, so
+within this depth no lane holds two descriptors at once. tx_stale_deep proves
+the same property to 34 cycles, where a second descriptor is queued behind
+the first, and runs in ``make formal-long``.
+
+Every simulation checks the rule that the proof rests on at full size
+(``a_no_cancelled_choice``): from the cycle after the registered cancel of a
+publication reaches a lane, no choice takes a descriptor of that publication
+that was queued by then.

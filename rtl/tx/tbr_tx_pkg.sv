@@ -36,9 +36,17 @@ package tbr_tx_pkg;
   localparam int unsigned NRM_ADDR_W = $clog2(NRM_WORDS);
   localparam int unsigned EXP_WORDS_MAX = (EXP_FRAME_MAX + 7) / 8;
   localparam int unsigned NRM_WORDS_MAX = (NRM_FRAME_MAX + 7) / 8;
+
+  // The proofs run the queues with four descriptors each.
+`ifdef TBR_TX_PROOF_SIZE
+  localparam int unsigned EXP_DESC_N = 4;
+  localparam int unsigned NRM_DESC_N = 4;
+`else
   localparam int unsigned EXP_DESC_N = 16;
-  localparam int unsigned EXP_DESC_W = $clog2(EXP_DESC_N);
   localparam int unsigned NRM_DESC_N = 32;
+`endif
+
+  localparam int unsigned EXP_DESC_W = $clog2(EXP_DESC_N);
   localparam int unsigned NRM_DESC_W = $clog2(NRM_DESC_N);
   localparam int unsigned WORD_IDX_W = 8;  // 64-bit words of one frame, at most 191
 
