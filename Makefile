@@ -11,12 +11,12 @@ MACRO_F   := rtl/macros/macros_sim.f
 ONLY      ?=
 JOBS      ?=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model formal mutants synth clean tools-check
+.PHONY: all ci lint lint-verilator lint-slang test elab model formal formal-long mutants synth clean tools-check
 
 all: lint test elab
 
 # the checks run by continuous integration
-ci: tools-check lint test elab mutants
+ci: tools-check lint test elab mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -51,16 +51,15 @@ elab:
 # Proofs and protocol models
 # -----------------------------------------------------------------------------
 
-SBY_FILES := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_JOBS ?= 8
 
+# every proof of dv/formal/proofs.tsv in the set ci, each under its time limit
 formal:
-	@test -n "$(SBY_FILES)" || { echo "no proof found"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@status=0; for sby in $(SBY_FILES); do \
-	  name=$$(basename $$sby .sby); \
-	  if sby -f -d $(BUILD)/formal/$$name $$sby > $(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "PASS $$sby"; else echo "FAIL $$sby (see $(BUILD)/formal/$$name.log)"; status=1; fi; \
-	done; exit $$status
+	python3 dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --set ci
+
+# the proofs too long for continuous integration
+formal-long:
+	python3 dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --set long
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/model
