@@ -675,4 +675,9 @@ in every simulation at 64 publications: the earliest publication is taken
 (``a_dispatch_bound``), an offered dispatch carries the stNum of the latest
 event (``a_no_stale_dispatch``), the interval is exact
 (``a_interval_exact``), k stays within 36 (``a_k_bound``) and the tree output
-is the earliest leaf (``a_root_earliest``).
+is the earliest leaf (``a_root_earliest``). The properties that the RTL's own
+assertion sections lack are bound to the core and the state pipeline from
+dv/sva/tbr_proof_sva.sv: the due check (``a_due_check``), the cancel one cycle
+after each event or disable (``a_cancel_after_issue``, ``a_cancel_pub``) and
+the schedule of every state write (``a_step_for_k``, ``a_restart_due``,
+``a_next_due``, ``a_next_k``).
