@@ -91,7 +91,9 @@ def run_proof(row, build):
         text = handle.read()
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     if code == 0 and done and done[-1][0] == "PASS":
-        return name, "PASS", seconds, ""
+        # process time covers the solvers, as each level waits for its children
+        cpu = sum(int(value) for value in re.findall(r"Elapsed process time .*\((\d+)\)", text))
+        return name, "PASS", seconds, f"(process time {cpu} s)"
     status = done[-1][0] if done else "no result"
     return name, "FAIL", seconds, f"sby {status}, exit {code}, see {os.path.relpath(log, ROOT)}"
 

@@ -62,8 +62,10 @@ def mutate(row, side):
 
 def design(side, files, top):
     paths = " ".join(os.path.join(side, name) for name in files)
+    # the RAM macros are the same on both sides and are compared at their pins
     return (f"read_slang -D SYNTHESIS --top {top} {paths}\n"
             f"prep -top {top}\n"
+            "blackbox fake*\n"
             "memory_map\n"
             "opt_clean\n")
 
