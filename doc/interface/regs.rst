@@ -521,3 +521,10 @@ that no frame with a bad status is kept. The RTL assertions of the rings and
 of the reader are proved in the same run. A cover run at a depth of 8 words
 (``regs_rxbuf_cover.sby``) reaches accepts on both ports in one cycle, a full
 ring and a frame delivered after its ring wrapped, within 24 cycles.
+
+Every top-level simulation checks part of the same at full size, by
+assertions bound to ``tbr_regs_rxbuf`` from dv/sva/tbr_proof_sva.sv: every
+beat belongs to an accepted frame not yet delivered (``a_beat_expected``),
+each header names the port of the oldest one (``a_header_port``), and each
+ring holds exactly its accepted frames until their last beat is taken
+(``a_held``).
