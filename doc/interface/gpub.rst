@@ -614,9 +614,10 @@ register block replaced by free requests under its rules and ``tbr_tx`` by an
 environment that holds ``i_dispatch_ready`` low for at most one frame (three
 cycles) while a dispatch waits. Monotonic time advances by 1 or 2 ns per
 cycle. The table lists what each proof shows and its depth. The cover task
-gpub_core_reach shows what the bounded proofs reach: the first dispatch of a
-state, its acceptance and its withdrawal by a second event at cycle 33 after
-reset, and the first dispatch of a second state at cycle 44.
+gpub_core_reach, which runs in ``make formal-long``, shows what the bounded
+proofs reach: the first dispatch of a state, its acceptance and its
+withdrawal by a second event at cycle 33 after reset, and the first dispatch
+of a second state at cycle 44.
 
 .. list-table::
    :header-rows: 1

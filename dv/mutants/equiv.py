@@ -13,6 +13,7 @@ sby, bounded). The result of each mutant is the last line printed for it.
 """
 
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -94,8 +95,14 @@ def check(row):
                               env=dict(os.environ, TMPDIR="/tmp"))
     with open(log) as handle:
         text = handle.read()
-    verdict = "equivalent" if proc.returncode == 0 and "Successfully proved" in text \
-        else f"not proven (eqy exit {proc.returncode})"
+    proved = len(set(re.findall(r"Proved equivalence of partition '([^']+)'", text)))
+    failed = sorted(set(re.findall(r"Could not prove equivalence of partition '([^']+)'"
+                                   r" using strategy '\w+': ([^\n]+)", text)))
+    if proc.returncode == 0 and "Successfully proved" in text:
+        verdict = f"equivalent ({proved} partitions proved)"
+    else:
+        verdict = (f"not proven (eqy exit {proc.returncode}, {proved} partitions proved, "
+                   "open: " + "; ".join(f"{name} ({why})" for name, why in failed) + ")")
     return f"{verdict}, see {os.path.relpath(log, ROOT)}"
 
 
