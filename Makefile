@@ -51,7 +51,7 @@ elab:
 # Proofs and protocol models
 # -----------------------------------------------------------------------------
 
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(shell nproc)
 
 # every proof of dv/formal/proofs.tsv in the set ci, each under its time limit
 formal:

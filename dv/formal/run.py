@@ -101,7 +101,7 @@ def run_proof(row, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--set", default="ci", choices=SETS + ("all",))
     parser.add_argument("--only", default="", help="regular expression on proof names")
     args = parser.parse_args()
