@@ -677,8 +677,8 @@ cycles from reset. The cover task tx_reach shows a copy of the old state
 chosen after the event, a build stopped by a cancel and a choice on the second
 LAN within that depth. A build of the shortest frame takes over 20 cycles, so
 within this depth no lane holds two descriptors at once. tx_stale_deep proves
-the same property to 34 cycles, where a second descriptor is queued behind
-the first, and runs in ``make formal-long``.
+the same property to 34 cycles, which leaves room for a second descriptor to
+be queued behind the first, and runs in ``make formal-long``.
 
 Every simulation checks the rule that the proof rests on at full size
 (``a_no_cancelled_choice``): from the cycle after the registered cancel of a

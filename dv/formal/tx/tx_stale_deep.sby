@@ -2,10 +2,11 @@
 # tx_stale_deep.sby : tx_stale.sby at depth 34
 # =============================================================================
 #
-# The property and harness of tx_stale.sby, bounded at 34 cycles: the first
-# build of the shortest frame completes and the next dispatch is queued behind
-# it, so a lane queue holds two descriptors and a choice can pass a stale one
-# ahead of an eligible one.
+# The property and harness of tx_stale.sby, bounded at 34 cycles, which leaves
+# room for the first build of the shortest frame to complete and the next
+# dispatch to be queued behind it, so that a lane queue holds two descriptors
+# and a choice can pass a stale one ahead of an eligible one. No cover was run
+# at this depth.
 
 [options]
 mode bmc
