@@ -666,7 +666,9 @@ once in 92 core cycles (preamble and gap). The publisher is replaced by an
 environment under the rules that gpub_core_stale proves of ``tbr_gpub``: the
 cancel of an event follows its issue cycle by one cycle, an offered dispatch
 carries the latest state of its publication, and an offer holds until it is
-taken or is withdrawn in the cycle of a cancel of its publication.
+taken or is withdrawn in the cycle of a cancel of its publication. States
+are counted by events, so a preset, which writes the stNum of a disabled
+publication without a cancel, is outside the proof.
 
 One publication is watched. Whenever a LAN chooses an express frame of it
 whose state an event has replaced, the transmitter raised TX_EN for that frame
