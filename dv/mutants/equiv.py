@@ -6,10 +6,9 @@
 
 Without IDs it takes every row of mutants.tsv that carries a waiver. The
 mutated line is applied to a copy of the RTL, as run.py does, and the module
-of that file is compared with the original by eqy: first a combinational
-proof of every matched signal (strategy sat), then, where that fails, a
-sequential proof of the unmatched part from its matched inputs (strategy
-sby, bounded). The result of each mutant is the last line printed for it.
+of that file is compared with the original by eqy, partition by partition
+with the sby strategy (k-induction over 20 steps from the matched inputs of
+each partition). The result of each mutant is the line printed for it.
 """
 
 import os
@@ -63,10 +62,8 @@ def mutate(row, side):
 
 def design(side, files, top):
     paths = " ".join(os.path.join(side, name) for name in files)
-    # the RAM macros are the same on both sides and are compared at their pins
     return (f"read_slang -D SYNTHESIS --top {top} {paths}\n"
             f"prep -top {top}\n"
-            "blackbox fake*\n"
             "memory_map\n"
             "opt_clean\n")
 
@@ -86,7 +83,8 @@ def check(row):
     with open(config, "w") as handle:
         handle.write("[gold]\n" + design(gold, files, top) + "\n")
         handle.write("[gate]\n" + design(gate, files, top) + "\n")
-        handle.write("[strategy sat]\nuse sat\ndepth 10\n\n")
+        # The sat strategy is left out: it passed a register whose reset value
+        # differs, which the sby strategy finds.
         handle.write("[strategy sby]\nuse sby\ndepth 20\nengine smtbmc bitwuzla\n")
     log = os.path.join(work, "eqy.log")
     with open(log, "w") as handle:
