@@ -614,9 +614,10 @@ register block replaced by free requests under its rules and ``tbr_tx`` by an
 environment that holds ``i_dispatch_ready`` low for at most one frame (three
 cycles) while a dispatch waits. Monotonic time advances by 1 or 2 ns per
 cycle. The table lists what each proof shows and its depth. The cover task
-gpub_core_reach shows what the bounded proofs reach: the first dispatch of a
-state, its acceptance and its withdrawal by a second event at cycle 33 after
-reset, and the first dispatch of a second state at cycle 44.
+gpub_core_reach, which runs in ``make formal-long``, shows what the bounded
+proofs reach: the first dispatch of a state, its acceptance and its
+withdrawal by a second event at cycle 33 after reset, and the first dispatch
+of a second state at cycle 44.
 
 .. list-table::
    :header-rows: 1
@@ -649,7 +650,10 @@ reset, and the first dispatch of a second state at cycle 44.
    * - gpub_core_stale
      - Every offered dispatch carries the stNum of the latest event of its
        publication, and nothing of a publication is offered in the cycle of
-       its cancel.
+       its cancel. The cancel follows the issue cycle of every event or
+       disable by one cycle, and an offer holds until it is taken or is
+       withdrawn by a cancel of its publication. The transmit proof
+       (tx_stale) takes these rules of the publisher.
      - 46 cycles
    * - gpub_core_schedule
      - Every state write keeps k at most 36 and equal to the k its interval was
@@ -672,4 +676,9 @@ in every simulation at 64 publications: the earliest publication is taken
 (``a_dispatch_bound``), an offered dispatch carries the stNum of the latest
 event (``a_no_stale_dispatch``), the interval is exact
 (``a_interval_exact``), k stays within 36 (``a_k_bound``) and the tree output
-is the earliest leaf (``a_root_earliest``).
+is the earliest leaf (``a_root_earliest``). The properties that the RTL's own
+assertion sections lack are bound to the core and the state pipeline from
+dv/sva/tbr_proof_sva.sv: the due check (``a_due_check``), the cancel one cycle
+after each event or disable (``a_cancel_after_issue``, ``a_cancel_pub``) and
+the schedule of every state write (``a_step_for_k``, ``a_restart_due``,
+``a_next_due``, ``a_next_k``).
