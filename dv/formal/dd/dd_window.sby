@@ -18,11 +18,14 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DTBR_DD_PROOF_SIZE --top tbr_dd_window_fv tbr_pkg.sv tbr_dd_pkg.sv tbr_dd_window.sv tbr_dd_window_fv.sv
+read_slang -DSYNTHESIS -DTBR_DD_PROOF_SIZE --top tbr_dd_window_fv tbr_pkg.sv tbr_dd_pkg.sv tbr_dd_window.sv tbr_dd_decide.sv tbr_dd_update.sv tbr_dd_frame.sv tbr_dd_window_fv.sv
 prep -top tbr_dd_window_fv
 
 [files]
 rtl/pkg/tbr_pkg.sv
 rtl/dd/tbr_dd_pkg.sv
 rtl/dd/tbr_dd_window.sv
+rtl/dd/tbr_dd_decide.sv
+rtl/dd/tbr_dd_update.sv
+dv/formal/dd/tbr_dd_frame.sv
 dv/formal/dd/tbr_dd_window_fv.sv

@@ -40,20 +40,17 @@ module tbr_dd_window_fv
   entry_t             next_entry;
   logic               sub;
   logic               host;
-  logic               refresh;
-  logic               out_of_window;
+  row_e               row;
 
-  tbr_dd_window u_window (
-      .i_entry        (entry_r),
-      .i_seq          (seq),
-      .i_port         (port),
-      .i_stored       (stored),
-      .i_now          ('0),
-      .o_entry        (next_entry),
-      .o_sub          (sub),
-      .o_host         (host),
-      .o_refresh      (refresh),
-      .o_out_of_window(out_of_window)
+  tbr_dd_frame u_frame (
+      .i_entry (entry_r),
+      .i_seq   (seq),
+      .i_port  (port),
+      .i_stored(stored),
+      .o_entry (next_entry),
+      .o_sub   (sub),
+      .o_host  (host),
+      .o_row   (row)
   );
 
   logic [SEQ_W-1:0] top_nxt;
@@ -125,7 +122,7 @@ module tbr_dd_window_fv
     assert (!(sub_now && sub_done_r));
 
     // every stream frame is decided in the main window, never as a restart
-    if (go) assert (refresh && !out_of_window);
+    if (go) assert ((row == ROW_C1) || (row == ROW_C4));
   end
 
 endmodule
