@@ -1,22 +1,26 @@
 # =============================================================================
-# dd_first.sby : the first stored copy of a pair reaches the host
+# dd_first.sby : the first copy of a pair reaches the host
 # =============================================================================
 #
-# Bounded at 20 cycles from reset, at the proof size of the unit (see
-# dd_once.sby), with every node free and free millisecond ticks. The first
-# stored copy of the watched (node, sequence) pair reaches the host and its
-# first copy reaches supervision, and every request gets its verdict exactly
-# 7 cycles later.
+# Bounded, depth 10 from the start state, abc bmc3. The whole unit at its
+# proof size starts from any state that holds the invariants of tbr_dd_fv.sv
+# with no access in flight, so the sequence window may start anywhere, moved
+# and wrapped by any history. From there both ports may request in the same
+# cycle, any of four nodes with any number of the stream, with a sweep due or
+# not and free ticks that age entries. The first stored copy of the watched
+# pair reaches the host and its first copy supervision, and every request
+# gets its verdict exactly 9 cycles later. The window rules alone are proved
+# without bound by dd_window.sby and dd_restart.sby.
 
 [options]
 mode bmc
-depth 20
+depth 10
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DTBR_DD_PROOF_SIZE --top tbr_dd_fv tbr_pkg.sv tbr_ram_1r1w.sv tbr_dd_pkg.sv tbr_dd_window.sv tbr_dd_front.sv tbr_dd_table.sv tbr_dd_decide.sv tbr_dd_regs.sv tbr_dd.sv tbr_dd_fv.sv
+read_slang -DSYNTHESIS -DTBR_DD_PROOF_SIZE --top tbr_dd_fv tbr_pkg.sv tbr_ram_1r1w.sv tbr_dd_pkg.sv tbr_dd_window.sv tbr_dd_front.sv tbr_dd_table.sv tbr_dd_decide.sv tbr_dd_update.sv tbr_dd_regs.sv tbr_dd.sv tbr_dd_fv.sv
 prep -top tbr_dd_fv
 
 [files]
@@ -27,6 +31,7 @@ rtl/dd/tbr_dd_window.sv
 rtl/dd/tbr_dd_front.sv
 rtl/dd/tbr_dd_table.sv
 rtl/dd/tbr_dd_decide.sv
+rtl/dd/tbr_dd_update.sv
 rtl/dd/tbr_dd_regs.sv
 rtl/dd/tbr_dd.sv
 dv/formal/dd/tbr_dd_fv.sv

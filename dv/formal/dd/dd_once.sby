@@ -2,25 +2,26 @@
 # dd_once.sby : a (node, sequence) pair reaches the host at most once
 # =============================================================================
 #
-# Bounded at 20 cycles from reset, at the proof size of the unit: four nodes
-# in two sets of one way per bank and two stash entries, an 8-frame window, a
-# 4-frame trial window, 5-bit sequence numbers and a sweep due every 8 cycles.
-# 20 cycles hold two requests of each port: both copies of a frame at every
-# skew, then a third and a fourth decision, with sweeps between them. The
-# watched node's frames carry the eight sequence numbers from the watched one
-# on, so the watched number stays in its window, and no tick ages a node out;
-# the other three nodes are free. Within its window the watched pair reaches
-# the host (host_accept with stored) at most once and supervision at most once.
+# Bounded, depth 10 from the start state, abc bmc3. The whole unit at its
+# proof size starts from any state that holds the invariants of tbr_dd_fv.sv
+# with no access in flight, so the sequence window may start anywhere, moved
+# and wrapped by any history. From there both ports may request in the same
+# cycle, any of four nodes with any number of the stream, with a sweep due or
+# not and no tick. While it is in its window the watched pair reaches the host
+# (host_accept with stored) and supervision at most once, counting the copies
+# that the start state records, and every request gets its verdict exactly 9
+# cycles later. The window rules alone are proved without bound by
+# dd_window.sby and dd_restart.sby.
 
 [options]
 mode bmc
-depth 20
+depth 10
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DTBR_DD_PROOF_SIZE -DONE_WINDOW -DNO_TICK --top tbr_dd_fv tbr_pkg.sv tbr_ram_1r1w.sv tbr_dd_pkg.sv tbr_dd_window.sv tbr_dd_front.sv tbr_dd_table.sv tbr_dd_decide.sv tbr_dd_regs.sv tbr_dd.sv tbr_dd_fv.sv
+read_slang -DSYNTHESIS -DTBR_DD_PROOF_SIZE -DCHECK_ONCE -DNO_TICK --top tbr_dd_fv tbr_pkg.sv tbr_ram_1r1w.sv tbr_dd_pkg.sv tbr_dd_window.sv tbr_dd_front.sv tbr_dd_table.sv tbr_dd_decide.sv tbr_dd_update.sv tbr_dd_regs.sv tbr_dd.sv tbr_dd_fv.sv
 prep -top tbr_dd_fv
 
 [files]
@@ -31,6 +32,7 @@ rtl/dd/tbr_dd_window.sv
 rtl/dd/tbr_dd_front.sv
 rtl/dd/tbr_dd_table.sv
 rtl/dd/tbr_dd_decide.sv
+rtl/dd/tbr_dd_update.sv
 rtl/dd/tbr_dd_regs.sv
 rtl/dd/tbr_dd.sv
 dv/formal/dd/tbr_dd_fv.sv
