@@ -47,9 +47,9 @@ module tbr_dd_frame
       .i_live        (OWN),
       .i_own_entry   (i_entry),
       .i_now         (i_entry.last),
+      .i_oldest      (i_entry.last),
       .i_ahead_set_eq('0),
       .i_ahead_mac_eq(1'b0),
-      .i_forget      (FORGET_RESET),
       .i_ahead       ('0),
       .o_judge       (judge)
   );
@@ -65,6 +65,6 @@ module tbr_dd_frame
   assign o_entry = write.data;
   assign o_sub   = verdict.sub_accept;
   assign o_host  = verdict.host_accept;
-  assign o_row   = judge.row;
+  assign o_row   = judge.rule.row;
 
 endmodule

@@ -147,6 +147,7 @@ module tbr_dd_fv
     if (init) begin
       assume (start_idle);
       assume ((start_forget != '0) && (start_forget <= FORGET_MAX));
+      assume (u_dut.oldest_r == start_now - start_forget);
       for (int s = 0; s < SLOT_N; s++) begin
         if (slot_entry[s].valid) begin
           assume ((slot_entry[s].mac == mac_r[0]) || (slot_entry[s].mac == mac_r[1]) ||
