@@ -615,42 +615,84 @@ registered it fails after 7,759 states (the verdict latency is not fixed).
 Proofs
 ~~~~~~
 
-The SymbiYosys proofs in ``dv/formal/dd`` run the unit at its proof size,
-chosen by the define ``TBR_DD_PROOF_SIZE``: two sets of one way in each bank
-and two stash entries, which hold any four nodes, an 8-frame window, an
-8-frame trial window, 5-bit sequence numbers and a sweep due every 8 cycles. The
-harness gives four nodes arbitrary distinct MACs. Both ports end frames of
-these nodes with free sequence numbers, LanIds, lengths, status, stored flags
-and PRP trailers or none. Requests start when the table clear after reset is
-done, requests of one port are at least 11 cycles apart, and the register bus
-is idle. One (node, sequence number) pair, chosen freely, is watched, and when
-both ports have a verdict in one cycle port A's counts first. Both proofs are
-bounded at 20 cycles from reset, which hold two requests of each port: both
-copies of a frame at every skew, then a third and a fourth decision, with
-sweeps between them. ``make formal`` runs them. The table lists them.
+The SymbiYosys proofs in ``dv/formal/dd`` run at the proof size chosen by the
+define ``TBR_DD_PROOF_SIZE``: two sets of one way in each bank and two stash
+entries, which hold any four nodes, an 8-frame main and trial window, 5-bit
+sequence numbers and a sweep due every 8 cycles. ``make formal`` runs them.
+
+Two proofs take the window rules alone, through both decision stages of one
+live node entry (``tbr_dd_frame.sv``), and hold without bound. In
+``dd_window`` the node sends one stream, one frame per cycle on either LAN:
+each frame carries a number at most a window behind the highest number
+received, or less than half the number space ahead of it, so the window moves
+by any step and wraps without end. In ``dd_restart`` the entry starts in the
+steady state of the old stream, the last old copies arrive, and the new
+stream then comes in order on each LAN, with any losses and any skew up to
+the window. A reboot lasts far longer than the LAN delay, so every old copy
+arrives before the first new one. Until the other LAN confirms the trial,
+the new numbers lie a window to half the number space behind the old base,
+which at full size holds for far longer than any skew.
+
+Two proofs take the whole unit from any state with no access in flight whose
+table holds the invariants below, so the window of every node may start
+wherever a history of moves and wraps could have left it. Every valid entry
+holds one of four nodes with arbitrary distinct MACs, in a set its MAC
+hashes to or in the stash, no node has two valid entries, an open trial lies
+a window to half the number space behind base, and no entry is older than
+FORGET + 1,000 ticks. The watched node's live entry is in the state that
+``dd_window`` proves inductive: base at the highest number received, no
+trial, and the seen and stored bits of the watched number are its history.
+Both ports may then request in the same cycle, for any node and with free
+trailers, status and stored flags, and a sweep may be due.
+
+The table lists the proofs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 46 36
+   :widths: 14 44 24 18
 
    * - Proof
      - Property
+     - Depth and engine
      - Environment
-   * - ``dd_first.sby``
-     - The first stored copy of the pair reaches the host (``host_accept``)
-       and its first copy reaches supervision. Every request gets its verdict
-       exactly 9 cycles later.
-     - All four nodes free, free millisecond ticks.
-   * - ``dd_once.sby``
-     - Within its window the pair reaches the host (``host_accept`` with
-       ``stored``) at most once, and supervision at most once.
-     - The watched node's frames carry the eight sequence numbers from the
-       watched one on, so it stays in its window, and no tick ages a node
-       out. The other three nodes are free.
+   * - ``dd_window``
+     - A pair in its window reaches the host and supervision at most once,
+       its first stored copy reaches the host and its first copy supervision,
+       and no frame of the stream is taken for a restart (rows C1 and C4
+       only).
+     - Unbounded, k-induction at depth 2, smtbmc yices
+     - One stream
+   * - ``dd_restart``
+     - The same for every pair of the new stream.
+     - Unbounded, k-induction at depth 3, smtbmc yices
+     - Restart, skew up to 7 frames
+   * - ``dd_first``
+     - The first stored copy of the watched pair reaches the host and its
+       first copy supervision. Every verdict comes exactly 9 cycles after its
+       request.
+     - Bounded, depth 10 from the start state (one request on each port in
+       the same cycle), abc bmc3
+     - Free ticks
+   * - ``dd_once``
+     - While in its window the watched pair reaches the host (``host_accept``
+       with ``stored``) and supervision at most once, counting the copies
+       that the start state records.
+     - Bounded, depth 10 from the start state (one request on each port in
+       the same cycle), smtbmc bitwuzla
+     - No tick
 
-The same properties are concurrent assertions of ``tbr_dd``
+The same properties are concurrent assertions in every top-level test.
+``tbr_dd`` checks them for the pair of the first good PRP frame after reset
 (``a_first_stored_to_host``, ``a_first_copy_to_sub``, ``a_host_once``,
-``a_sub_once``), for the pair of the first good PRP frame after reset. The
-at-most-once assertions hold while the node's later PRP frames stay within
-the window from the pair's number, the table is enabled and cleared, no node
-has found the table full, and no tick could have aged the node out.
+``a_sub_once``), with at-most-once armed while the node's later PRP frames
+stay within the window from the pair's number. ``dv/tb/tbr_dd_stream_sva.sv``,
+bound into ``tbr_dd``, checks at-most-once under the stream of the proofs
+(``a_host_once_stream``, ``a_sub_once_stream``): every later frame of the
+node at most a window behind the highest number received from it, and the
+pair still in its window. Both are disarmed while the unit is disabled or
+clearing, after a node found the table full, and when a tick could have aged
+the node out. ``dv/tb/tbr_dd_table_sva.sv``, also bound into ``tbr_dd``,
+keeps a copy of the table and checks that every candidate of a port access
+is that copy's entry, valid, owned and live as it is, and the node entry
+itself (``a_view_valid``, ``a_view_own``, ``a_view_live``,
+``a_view_entry``). No simulation assertion follows a restart.

@@ -6,8 +6,7 @@
 // and every write of the unit. Whenever a port access reaches the first
 // decision stage, every candidate it sees must be that copy's entry with the
 // write of the access ahead applied: valid, owned by the access's MAC, live
-// at the table time of the decision, and the node entry itself. This is the
-// property of the dd_table proof.
+// at the table time of the decision, and the node entry itself.
 module tbr_dd_table_sva
   import tbr_pkg::*;
   import tbr_dd_pkg::*;
