@@ -643,7 +643,11 @@ FORGET + 1,000 ticks. The watched node's live entry is in the state that
 ``dd_window`` proves inductive: base at the highest number received, no
 trial, and the seen and stored bits of the watched number are its history.
 Both ports may then request in the same cycle, for any node and with free
-trailers, status and stored flags, and a sweep may be due.
+trailers, status and stored flags, and a sweep may be due. ``dd_table``
+proves without bound, from reset, that every candidate a port access decides
+on is valid, owned and live exactly when the entry that the RAMs and the
+stash hold, with the write of the access ahead applied, is. So every access
+sees the table that all earlier accesses left.
 
 The table lists the proofs.
 
@@ -666,6 +670,12 @@ The table lists the proofs.
      - The same for every pair of the new stream.
      - Unbounded, k-induction at depth 3, smtbmc yices
      - Restart, skew up to 7 frames
+   * - ``dd_table``
+     - Each candidate of a port access is valid, owned and live exactly when
+       the table entry is, and the read and match stages hold the table
+       entries, the node entry included when the node has one.
+     - Unbounded, k-induction at depth 4, smtbmc bitwuzla
+     - Any requests and ticks
    * - ``dd_first``
      - The first stored copy of the watched pair reaches the host and its
        first copy supervision. Every verdict comes exactly 9 cycles after its
