@@ -274,8 +274,12 @@ and the duplicate-discard specification. The table keeps the findings.
      - The duplicate-discard proofs bounded at 20 cycles reach no second
        decision on a port and never the confirm rule.
      - medium
-     - The proofs were reworked to start from any table state that holds the
-       specification's invariants.
+     - The window and restart rules, confirm included, are proved without
+       bound on the decision stages (``dd_window``, ``dd_restart``), and the
+       table view of every decision on the whole unit (``dd_table``).
+       First-copy and at-most-once delivery on the whole unit start from any
+       table state that holds the invariants and reach one request per port
+       (depth 10); a second request per port did not finish in time.
      - ``make formal`` (``dv/formal/dd``)
    * - V4
      - The aging section let a sweep take a slot while a request was
