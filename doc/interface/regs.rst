@@ -428,8 +428,9 @@ with a bad status are never kept and never committed.
 
 **Duplicate-discard request.** Exactly one cycle after each frame-end record,
 ``o_dd_req`` of the port is valid for one cycle with the record's source MAC,
-length and trailer, ``good`` set when no status bit is set, and ``stored`` set
-when the ring kept the frame or the frame's ``to_host`` is clear. A request is
+length and trailer, ``good`` set when no status bit is set, ``stored`` set
+when the ring kept the frame or the frame's ``to_host`` is clear, and ``vlan``
+clear (the duplicate-discard side sets it). A request is
 issued for every frame-end record, including frames that were not candidates.
 
 **Verdict.** ``i_verdict`` is registered and acts in the cycle after it
@@ -525,3 +526,10 @@ that no frame with a bad status is kept. The RTL assertions of the rings and
 of the reader are proved in the same run. A cover run at a depth of 8 words
 (``regs_rxbuf_cover.sby``) reaches accepts on both ports in one cycle, a full
 ring and a frame delivered after its ring wrapped, within 24 cycles.
+
+Every top-level simulation checks part of the same at full size, by
+assertions bound to ``tbr_regs_rxbuf`` from dv/sva/tbr_proof_sva.sv: every
+beat belongs to an accepted frame not yet delivered (``a_beat_expected``),
+each header names the port of the oldest one (``a_header_port``), and each
+ring holds exactly its accepted frames until their last beat is taken
+(``a_held``).
