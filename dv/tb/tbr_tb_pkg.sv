@@ -76,6 +76,7 @@ package tbr_tb_pkg;
 
   // reflected CRC-32 of IEEE 802.3, one bit at a time
   function automatic logic [31:0] crc32(bytes_t data, int first = 0, int count = -1);
+    /*verilator no_inline_task*/
     logic [31:0] crc;
     int          last;
     crc  = 32'hFFFF_FFFF;
@@ -91,6 +92,7 @@ package tbr_tb_pkg;
   endfunction
 
   function automatic bytes_t append_fcs(bytes_t frame);
+    /*verilator no_inline_task*/
     logic   [31:0] fcs;
     bytes_t        result;
     result = frame;
@@ -100,6 +102,7 @@ package tbr_tb_pkg;
   endfunction
 
   function automatic bit fcs_ok(bytes_t frame);
+    /*verilator no_inline_task*/
     logic [31:0] fcs;
     if (frame.size() < 5) return 0;
     fcs = crc32(frame, 0, frame.size() - 4);
@@ -110,12 +113,14 @@ package tbr_tb_pkg;
   endfunction
 
   function automatic bytes_t strip(bytes_t frame, int tail);
+    /*verilator no_inline_task*/
     bytes_t result;
     for (int index = 0; index < frame.size() - tail; index++) result.push_back(frame[index]);
     return result;
   endfunction
 
   function automatic logic [47:0] get48(bytes_t frame, int offset);
+    /*verilator no_inline_task*/
     logic [47:0] value;
     value = '0;
     for (int index = 0; index < 6; index++) begin
@@ -126,6 +131,7 @@ package tbr_tb_pkg;
   endfunction
 
   function automatic logic [15:0] get16(bytes_t frame, int offset);
+    /*verilator no_inline_task*/
     logic [15:0] value;
     value[15:8] = (offset < frame.size()) ? frame[offset] : 8'h00;
     value[7:0]  = (offset + 1 < frame.size()) ? frame[offset+1] : 8'h00;
@@ -133,21 +139,25 @@ package tbr_tb_pkg;
   endfunction
 
   function automatic void put48(ref bytes_t frame, input int offset, input logic [47:0] value);
+    /*verilator no_inline_task*/
     for (int index = 0; index < 6; index++) frame[offset+index] = value[47-8*index-:8];
   endfunction
 
   function automatic void put16(ref bytes_t frame, input int offset, input logic [15:0] value);
+    /*verilator no_inline_task*/
     frame[offset]   = value[15:8];
     frame[offset+1] = value[7:0];
   endfunction
 
   function automatic bit same_bytes(bytes_t left, bytes_t right);
+    /*verilator no_inline_task*/
     if (left.size() != right.size()) return 0;
     foreach (left[index]) if (left[index] !== right[index]) return 0;
     return 1;
   endfunction
 
   function automatic string hex_of(bytes_t data, int limit = 64);
+    /*verilator no_inline_task*/
     string text;
     text = "";
     for (int index = 0; index < data.size() && index < limit; index++) begin
@@ -165,6 +175,7 @@ package tbr_tb_pkg;
   function automatic bytes_t ethernet(logic [47:0] destination, logic [47:0] source,
                                       logic [15:0] ethertype, int payload_size,
                                       logic [7:0] fill = 8'h00);
+    /*verilator no_inline_task*/
     bytes_t frame;
     for (int index = 0; index < 14 + payload_size; index++) frame.push_back(8'h00);
     put48(frame, 0, destination);
@@ -177,11 +188,13 @@ package tbr_tb_pkg;
   // size of the LSDU: from behind the Ethertype, or behind the tag of a
   // tagged frame, through the RCT
   function automatic int lsdu_size(bytes_t frame_with_rct);
+    /*verilator no_inline_task*/
     return frame_with_rct.size() - ((get16(frame_with_rct, 12) == 16'h8100) ? 18 : 14);
   endfunction
 
   // appends pad to 60 bytes and the RCT; the result has no FCS
   function automatic bytes_t add_rct(bytes_t frame, logic [15:0] seq, logic [3:0] lan_id);
+    /*verilator no_inline_task*/
     bytes_t result;
     int     size;
     result = frame;
@@ -199,6 +212,7 @@ package tbr_tb_pkg;
 
   // changes the sequence and LanId of a frame that carries an RCT and an FCS
   function automatic bytes_t retag(bytes_t frame, logic [15:0] seq, logic [3:0] lan_id);
+    /*verilator no_inline_task*/
     bytes_t result;
     int     size;
     result         = strip(frame, 4);
@@ -210,6 +224,7 @@ package tbr_tb_pkg;
   endfunction
 
   function automatic bytes_t with_source(bytes_t frame, logic [47:0] source);
+    /*verilator no_inline_task*/
     bytes_t result;
     result = strip(frame, 4);
     put48(result, 6, source);
