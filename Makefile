@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, model, formal, mutants, synth
+# Makefile : lint, test, elab, coverage, model, formal, mutants, synth
 # =============================================================================
 
 include tools/tools.mk
@@ -11,12 +11,12 @@ MACRO_F   := rtl/macros/macros_sim.f
 ONLY      ?=
 JOBS      ?=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model formal mutants synth clean tools-check
+.PHONY: all ci lint lint-verilator lint-slang test elab coverage model formal mutants synth clean tools-check
 
 all: lint test elab
 
 # the checks run by continuous integration
-ci: tools-check lint test elab mutants
+ci: tools-check lint test coverage elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -37,6 +37,13 @@ lint-slang:
 test:
 	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(if $(ONLY),--only '$(ONLY)') $(if $(JOBS),--jobs $(JOBS))
 	$(if $(ONLY),,python3 dv/scripts/check_pcaps.py)
+
+# -----------------------------------------------------------------------------
+# Line, branch and cover-point coverage in Verilator
+# -----------------------------------------------------------------------------
+
+coverage:
+	python3 dv/scripts/coverage.py --build $(BUILD)/coverage $(if $(ONLY),--only '$(ONLY)') $(if $(JOBS),--jobs $(JOBS))
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -1,0 +1,504 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : line, branch and cover-point coverage in Verilator
+# =============================================================================
+"""Builds every testbench of the test lists in Verilator with line and user
+coverage, runs each test once, merges the counts and checks them.
+
+One build serves every test of a testbench; the test is chosen by its
+plusargs at run time. A test line's @random_init=MODULE becomes a random start
+state of every variable, drawn from the test's seed, so the testbenches set
+their own state explicitly. Counts of the RTL (rtl/, without the macro
+models) are reported per unit and for the whole block:
+
+  lines     every line point of Verilator (a block of statements)
+  branches  every arm of a decision: if, else, case items and both sides of
+            the conditional operator
+
+Exclusions come from dv/coverage/exclusions.txt only. The run fails when a
+build, a run or a parse fails, when a test fails that is not a known issue,
+when an exclusion no longer matches its line, when a cover point of
+dv/coverage/*.sv is missing from the data or never hit, or when the lines or
+branches of a unit or of the block fall below the threshold.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from collections import defaultdict
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+MACRO_F = "rtl/macros/macros_sim.f"
+CONTROL = "dv/coverage/coverage.vlt"
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+THRESHOLD = 90.0
+PASS_RE = run_tests.PASS_RE
+
+# Verilator options of every coverage build
+VERILATOR_OPTS = [
+    "--binary", "--timing", "--assert",
+    "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+# Every test of a testbench lands in one large coroutine of its initial
+# process, which takes most of the compile time when optimized. The model is
+# compiled without optimization and the runtime library with it.
+OPT_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+# =============================================================================
+# File lists
+# =============================================================================
+
+def expand_filelist(path, seen=None):
+    """Source files of a .f list, with nested lists expanded."""
+    seen = seen if seen is not None else set()
+    files = []
+    with open(os.path.join(ROOT, path)) as handle:
+        tokens = shlex.split(handle.read(), comments=True)
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token == "-f":
+            files += expand_filelist(tokens[index + 1], seen)
+            index += 2
+            continue
+        if not token.startswith(("+", "-")) and token not in seen:
+            seen.add(token)
+            files.append(token)
+        index += 1
+    return files
+
+
+def modules_of(files):
+    names = set()
+    for path in files:
+        with open(os.path.join(ROOT, path), errors="replace") as handle:
+            names.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
+    return names
+
+
+def bind_files(modules):
+    """Cover-point files whose bind target is part of the build."""
+    chosen = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "coverage", "*.sv"))):
+        with open(path) as handle:
+            targets = set(re.findall(r"^\s*bind\s+(\w+)", handle.read(), re.M))
+        if not targets:
+            sys.exit(f"{os.path.relpath(path, ROOT)}: no bind statement")
+        if targets <= modules:
+            chosen.append(os.path.relpath(path, ROOT))
+    return chosen
+
+
+# =============================================================================
+# Builds and runs
+# =============================================================================
+
+def build(group, build_dir, jobs):
+    filelist, top = group
+    mdir = os.path.join(build_dir, "obj", top)
+    binds = bind_files(modules_of(expand_filelist(MACRO_F) + expand_filelist(filelist)))
+    cmd = (["verilator"] + VERILATOR_OPTS +
+           ["--build-jobs", str(jobs), "-MAKEFLAGS", OPT_MAKEFLAGS,
+            "--Mdir", mdir, "--top-module", top, CONTROL,
+            "-f", MACRO_F, "-f", filelist] + binds)
+    log_path = os.path.join(build_dir, "obj", f"{top}.log")
+    os.makedirs(mdir, exist_ok=True)
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        log.flush()
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    binary = os.path.join(mdir, f"V{top}")
+    ok = proc.returncode == 0 and os.path.exists(binary)
+    return {"group": group, "ok": ok, "binary": binary, "log": log_path,
+            "seconds": time.time() - start, "binds": binds}
+
+
+def run_one(test, binary, build_dir, timeout):
+    work = os.path.join(build_dir, "run", test["name"])
+    os.makedirs(work, exist_ok=True)
+    data = os.path.join(work, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    reset = "0"
+    args = []
+    for arg in test["args"]:
+        if arg.startswith("@random_init="):
+            reset = "2"
+        else:
+            if arg.startswith("+out="):
+                os.makedirs(os.path.join(ROOT, arg.split("=", 1)[1]), exist_ok=True)
+            args.append(arg)
+    cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+rand+reset+{reset}",
+           f"+verilator+coverage+file+{data}"] + args
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout, text=True, errors="replace")
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        output = exc.stdout if isinstance(exc.stdout, str) else (exc.stdout or b"").decode(errors="replace")
+        output += f"\nTIMEOUT after {timeout} s\n"
+        code = -1
+    log_path = os.path.join(work, "sim.log")
+    with open(log_path, "w") as handle:
+        handle.write(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
+    match = PASS_RE.search(output)
+    passed = code == 0 and match is not None and int(match.group(1)) > 0 and os.path.exists(data)
+    return {"name": test["name"], "passed": passed, "code": code, "log": log_path,
+            "data": data, "seconds": time.time() - start}
+
+
+# =============================================================================
+# Coverage data
+# =============================================================================
+
+def read_points(path):
+    """Points of a Verilator coverage file, summed over instances."""
+    points = defaultdict(int)
+    keyed = re.compile(rb"^C '(.*)' (\d+)\s*$")
+    with open(path, "rb") as handle:
+        for raw in handle:
+            if raw.startswith(b"#") or not raw.strip():
+                continue
+            match = keyed.match(raw)
+            if not match:
+                sys.exit(f"{path}: unparsed line: {raw[:120]!r}")
+            fields = {}
+            for item in match.group(1).split(b"\x01")[1:]:
+                key, _, value = item.partition(b"\x02")
+                fields[key.decode()] = value.decode(errors="replace")
+            key = (fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""),
+                   fields.get("t", ""), fields.get("o", ""), fields.get("h", "")
+                   if fields.get("t") in ("user", "covergroup") else "",
+                   fields.get("S", ""))
+            points[key] += int(match.group(2))
+    return points
+
+
+def source_lines(path, cache={}):
+    if path not in cache:
+        with open(os.path.join(ROOT, path), errors="replace") as handle:
+            cache[path] = handle.read().split("\n")
+    return cache[path]
+
+
+def class_regions(path):
+    """Lines of simulation-only code and of assertions in one RTL file."""
+    lines = source_lines(path)
+    simulation, assertion = set(), set()
+    depth = 0
+    stack = []
+    for number, text in enumerate(lines, 1):
+        code = text.split("//", 1)[0]
+        if re.match(r"\s*`if(n?)def\b", code):
+            sim_only = bool(re.match(r"\s*`ifndef\s+SYNTHESIS\b", code))
+            stack.append(sim_only)
+            depth += sim_only
+            if sim_only:
+                simulation.add(number)
+            continue
+        if re.match(r"\s*`else\b", code) and stack:
+            if stack[-1]:
+                depth -= 1
+                stack[-1] = False
+            continue
+        if re.match(r"\s*`endif\b", code) and stack:
+            if depth:
+                simulation.add(number)
+            depth -= stack.pop()
+            continue
+        if depth:
+            simulation.add(number)
+    statement = False
+    for number, text in enumerate(lines, 1):
+        code = text.split("//", 1)[0]
+        if re.match(r"\s*(\w+\s*:\s*)?(assert|assume|cover)\s*(property\b|final\b|\()", code):
+            statement = True
+        if re.match(r"\s*initial\s+assert\b", code):
+            statement = True
+        if statement:
+            assertion.add(number)
+            if code.rstrip().endswith(";"):
+                statement = False
+    return simulation, assertion
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
+
+
+def read_exclusions():
+    """Class and point exclusions, each with its reason."""
+    classes, points, errors = {}, [], []
+    path = os.path.join(ROOT, EXCLUSIONS)
+    if not os.path.exists(path):
+        sys.exit(f"missing {EXCLUSIONS}")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            fields = [f for f in fields if f != ""]
+            if fields[0] == "class" and len(fields) == 3:
+                classes[fields[1]] = fields[2]
+            elif fields[0] == "point" and len(fields) == 6:
+                points.append({"file": fields[1], "line": int(fields[2]), "kind": fields[3],
+                               "text": fields[4], "reason": fields[5], "used": 0})
+            else:
+                errors.append(f"{EXCLUSIONS}:{number}: unparsed line")
+    for point in points:
+        lines = source_lines(point["file"]) if os.path.exists(os.path.join(ROOT, point["file"])) else []
+        if point["line"] > len(lines) or lines[point["line"] - 1].split("//", 1)[0].strip() != point["text"]:
+            errors.append(f"{EXCLUSIONS}: {point['file']}:{point['line']} no longer reads '{point['text']}'")
+    for name in ("assertions", "simulation"):
+        if name not in classes:
+            errors.append(f"{EXCLUSIONS}: class '{name}' has no reason")
+    return classes, points, errors
+
+
+def kind_of(point_type, option):
+    if point_type == "line":
+        return "branch" if option in BRANCH_KINDS else "line"
+    if point_type == "branch":
+        return "branch"
+    return None
+
+
+def summarize(points, exclusions):
+    classes, point_exclusions, errors = exclusions
+    regions = {}
+    totals = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    holes = []
+    excluded = defaultdict(int)
+    for (path, line, column, point_type, option, _, span), count in sorted(points.items()):
+        unit = unit_of(path)
+        if unit is None or path.startswith("rtl/macros/"):
+            continue
+        kind = kind_of(point_type, option)
+        if kind is None:
+            continue
+        if path not in regions:
+            regions[path] = class_regions(path)
+        simulation, assertion = regions[path]
+        span_lines = {line} | set(expand_span(span))
+        if span_lines <= simulation:
+            excluded["simulation"] += 1
+            continue
+        if span_lines <= assertion:
+            excluded["assertions"] += 1
+            continue
+        rule = next((p for p in point_exclusions if p["file"] == path and p["line"] == line
+                     and p["kind"] in (kind, "any")), None)
+        if rule is not None:
+            rule["used"] += 1
+            excluded["listed"] += 1
+            continue
+        for name in (unit, "block"):
+            totals[name][kind][1] += 1
+            totals[name][kind][0] += count > 0
+        if count == 0:
+            holes.append((unit, path, line, kind, option))
+    for rule in point_exclusions:
+        if rule["used"] == 0:
+            errors.append(f"{EXCLUSIONS}: {rule['file']}:{rule['line']} excludes no point")
+    return totals, holes, excluded
+
+
+def expand_span(span):
+    lines = []
+    for item in filter(None, span.split(",")):
+        first, _, last = item.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def cover_points(points, binds):
+    """Every cover property and covergroup bin of the bind files, with its count."""
+    declared = []
+    for path in binds:
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read()
+        for name in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
+            declared.append((path, name))
+    counts = defaultdict(int)
+    found = set()
+    for (path, line, column, point_type, option, hier, span), count in points.items():
+        if point_type == "user" and path.startswith("dv/coverage/"):
+            name = hier.split(".")[-1] if hier else option
+            for candidate in (option, name):
+                counts[(path, candidate)] += count
+                found.add((path, candidate))
+        if point_type == "covergroup" and path.startswith("dv/coverage/"):
+            counts[(path, hier)] += count
+            found.add((path, hier))
+            declared.append((path, hier))
+    result = []
+    for key in sorted(set(declared)):
+        result.append((key[0], key[1], counts[key] if key in found else None))
+    return result
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    args = parser.parse_args()
+    build_dir = os.path.abspath(args.build)
+    os.makedirs(build_dir, exist_ok=True)
+    start = time.time()
+    exclusions = read_exclusions()
+
+    tests = run_tests.read_lists(args.only)
+    known = run_tests.read_known()
+    if not tests:
+        print("no test matched")
+        return 1
+    groups = defaultdict(list)
+    for test in tests:
+        groups[(test["filelist"], test["top"])].append(test)
+
+    # the top-level build is the longest, so it starts first with every job;
+    # the unit builds take one job each beside it
+    order = sorted(groups, key=lambda g: -len(groups[g]))
+    status = 0
+    results, builds = [], {}
+    top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        pending = {top_pool.submit(build, order[0], build_dir, args.jobs): order[0]}
+        pending.update({pool.submit(build, g, build_dir, 1): g for g in order[1:]})
+        runs = []
+        run_slots = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+        for future in concurrent.futures.as_completed(pending):
+            res = future.result()
+            builds[res["group"]] = res
+            state = "BUILT" if res["ok"] else "FAIL "
+            print(f"{state} {res['group'][1]:40s} {res['seconds']:7.1f} s  "
+                  f"{os.path.relpath(res['log'], ROOT)}", flush=True)
+            if not res["ok"]:
+                status = 1
+                continue
+            for test in groups[res["group"]]:
+                runs.append(run_slots.submit(run_one, test, res["binary"], build_dir, args.timeout))
+        for future in concurrent.futures.as_completed(runs):
+            res = future.result()
+            results.append(res)
+            state = "PASS" if res["passed"] else ("KNOWN" if res["name"] in known else "FAIL")
+            print(f"{state:5s} {res['name']:40s} {res['seconds']:7.1f} s  "
+                  f"{os.path.relpath(res['log'], ROOT)}", flush=True)
+        run_slots.shutdown()
+    top_pool.shutdown()
+    build_seconds = {g[1]: b["seconds"] for g, b in builds.items()}
+
+    failed = [r for r in results if not r["passed"] and r["name"] not in known]
+    for res in failed:
+        print(f"failed: {res['name']} (exit {res['code']}), see {os.path.relpath(res['log'], ROOT)}")
+    if failed:
+        status = 1
+    data = [r["data"] for r in results if r["passed"]]
+    if not data:
+        print("no coverage data")
+        return 1
+
+    merged = os.path.join(build_dir, "merged.dat")
+    proc = subprocess.run(["verilator_coverage", "--write", merged] + data, cwd=ROOT,
+                          capture_output=True, text=True)
+    if proc.returncode != 0 or not os.path.exists(merged):
+        print(proc.stdout + proc.stderr)
+        print("merge failed")
+        return 1
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(build_dir, "annotated"),
+                    "--annotate-min", "1", merged], cwd=ROOT, capture_output=True, text=True)
+
+    points = read_points(merged)
+    totals, holes, excluded = summarize(points, exclusions)
+    binds = sorted({b for res in builds.values() for b in res["binds"]} |
+                   {os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/coverage/*.sv"))})
+    covers = cover_points(points, binds)
+
+    report = []
+    report.append("line and branch coverage of the RTL (rtl/, macro models excluded)")
+    report.append(f"  {'unit':10s} {'lines':>24s} {'branches':>24s}")
+    units = sorted(u for u in totals if u != "block") + ["block"]
+    below = []
+    for unit in units:
+        line, branch = totals[unit]["line"], totals[unit]["branch"]
+        mark = ""
+        if percent(line) < THRESHOLD or percent(branch) < THRESHOLD:
+            below.append(unit)
+            mark = f"  below {THRESHOLD:.0f}%"
+        report.append(f"  {unit:10s} {percent(line):6.1f}% ({line[0]:5d}/{line[1]:5d})"
+                      f"       {percent(branch):6.1f}% ({branch[0]:5d}/{branch[1]:5d}){mark}")
+    report.append(f"excluded points: {excluded['assertions']} assertions, "
+                  f"{excluded['simulation']} simulation-only, {excluded['listed']} listed")
+    report.append("cover points")
+    missed = []
+    for path, name, count in covers:
+        if count is None:
+            state = "MISSING"
+            missed.append(name)
+        elif count == 0:
+            state = "MISSED"
+            missed.append(name)
+        else:
+            state = "hit"
+        report.append(f"  {state:8s} {name:44s} {count if count is not None else '-':>8}  {path}")
+    report.append(f"builds: " + ", ".join(f"{k} {v:.0f} s" for k, v in sorted(build_seconds.items())))
+    report.append(f"wall time: {time.time() - start:.0f} s")
+
+    with open(os.path.join(build_dir, "holes.txt"), "w") as handle:
+        for unit, path, line, kind, option in sorted(holes):
+            text = source_lines(path)[line - 1].strip() if line else ""
+            handle.write(f"{unit:9s} {kind:6s} {path}:{line} ({option}) {text}\n")
+    with open(os.path.join(build_dir, "report.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    print("\n".join(report))
+    print(f"uncovered points are listed in {os.path.relpath(os.path.join(build_dir, 'holes.txt'), ROOT)}")
+
+    for error in exclusions[2]:
+        print(error)
+        status = 1
+    if "block" not in totals or not totals["block"]["line"][1] or not totals["block"]["branch"][1]:
+        print("no RTL line or branch point found")
+        status = 1
+    if not covers:
+        print("no cover point found")
+        status = 1
+    if missed:
+        print("cover points never hit: " + ", ".join(missed))
+        status = 1
+    if below:
+        print(f"below {THRESHOLD:.0f}% of lines or branches: " + ", ".join(below))
+        status = 1
+    print("coverage " + ("FAILED" if status else "PASSED"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
