@@ -157,7 +157,9 @@ module tbr_prp_tb;
 
   longint unsigned cycle;
   longint unsigned max_cycles;
-  logic            core_rst_q;
+  // starts high, so the first edge of the power-on reset is never checked
+  // whatever start state the simulator gives the testbench
+  logic            core_rst_q = 1'b1;
 
   always @(posedge core_clk) begin
     cycle++;
@@ -216,6 +218,7 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_rx_tests.svh"
   `include "tbr_prp_tb_tx_tests.svh"
   `include "tbr_prp_tb_sub_tests.svh"
+  `include "tbr_prp_tb_cov_tests.svh"
 
   initial begin
     int unsigned seed;
@@ -229,7 +232,8 @@ module tbr_prp_tb;
     start_clocks();
     build_env();
     power_on_reset();
-    run_test(test_name);
+    if (test_name.substr(0, 3) == "cov_") run_cov_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 
