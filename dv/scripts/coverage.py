@@ -11,7 +11,8 @@ state of every variable, drawn from the test's seed, so the testbenches set
 their own state explicitly. Counts of the RTL (rtl/, without the macro
 models) are reported per unit and for the whole block:
 
-  lines     every line point of Verilator (a block of statements)
+  lines     every source line in a statement block that Verilator's line
+            coverage counts; a line is hit when every block holding it ran
   branches  every arm of a decision: if, else, case items and both sides of
             the conditional operator
 
@@ -26,10 +27,12 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import queue
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 
@@ -122,11 +125,14 @@ def build(group, build_dir, jobs):
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
         log.flush()
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        _, wait_status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(wait_status)
     binary = os.path.join(mdir, f"V{top}")
     ok = proc.returncode == 0 and os.path.exists(binary)
     return {"group": group, "ok": ok, "binary": binary, "log": log_path,
-            "seconds": time.time() - start, "binds": binds}
+            "seconds": time.time() - start, "cpu": usage.ru_utime + usage.ru_stime,
+            "binds": binds}
 
 
 def run_one(test, binary, build_dir, timeout):
@@ -140,28 +146,38 @@ def run_one(test, binary, build_dir, timeout):
     for arg in test["args"]:
         if arg.startswith("@random_init="):
             reset = "2"
+        elif arg.startswith(("+out=", "+pcap=")):
+            # captures stay apart from those of the simulator's runs
+            out = os.path.join(work, "out")
+            os.makedirs(out, exist_ok=True)
+            key, _, value = arg.partition("=")
+            args.append(f"{key}={out}" if key == "+out" else f"{key}={out}/{os.path.basename(value)}")
         else:
-            if arg.startswith("+out="):
-                os.makedirs(os.path.join(ROOT, arg.split("=", 1)[1]), exist_ok=True)
             args.append(arg)
     cmd = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+rand+reset+{reset}",
            f"+verilator+coverage+file+{data}"] + args
-    start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=timeout, text=True, errors="replace")
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        output = exc.stdout if isinstance(exc.stdout, str) else (exc.stdout or b"").decode(errors="replace")
-        output += f"\nTIMEOUT after {timeout} s\n"
-        code = -1
     log_path = os.path.join(work, "sim.log")
-    with open(log_path, "w") as handle:
-        handle.write(" ".join(shlex.quote(c) for c in cmd) + "\n" + output)
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        log.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, proc.kill)
+        timer.start()
+        _, wait_status, usage = os.wait4(proc.pid, 0)
+        timed_out = not timer.is_alive()
+        timer.cancel()
+        code = os.waitstatus_to_exitcode(wait_status)
+        if timed_out:
+            log.write(f"\nTIMEOUT after {timeout} s\n")
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
     match = PASS_RE.search(output)
-    passed = code == 0 and match is not None and int(match.group(1)) > 0 and os.path.exists(data)
+    passed = (code == 0 and not timed_out and match is not None and int(match.group(1)) > 0
+              and os.path.exists(data))
     return {"name": test["name"], "passed": passed, "code": code, "log": log_path,
-            "data": data, "seconds": time.time() - start}
+            "data": data, "seconds": time.time() - start,
+            "cpu": usage.ru_utime + usage.ru_stime}
 
 
 # =============================================================================
@@ -273,50 +289,61 @@ def read_exclusions():
     return classes, points, errors
 
 
-def kind_of(point_type, option):
-    if point_type == "line":
-        return "branch" if option in BRANCH_KINDS else "line"
-    if point_type == "branch":
-        return "branch"
-    return None
-
-
 def summarize(points, exclusions):
+    """Covered and total lines and branches per unit and for the block."""
     classes, point_exclusions, errors = exclusions
     regions = {}
-    totals = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
-    holes = []
+    line_state = {}
+    branches = []
     excluded = defaultdict(int)
     for (path, line, column, point_type, option, _, span), count in sorted(points.items()):
         unit = unit_of(path)
-        if unit is None or path.startswith("rtl/macros/"):
-            continue
-        kind = kind_of(point_type, option)
-        if kind is None:
+        if unit is None or path.startswith("rtl/macros/") or point_type not in ("line", "branch"):
             continue
         if path not in regions:
             regions[path] = class_regions(path)
         simulation, assertion = regions[path]
-        span_lines = {line} | set(expand_span(span))
-        if span_lines <= simulation:
-            excluded["simulation"] += 1
+        span_lines = set(expand_span(span)) or {line}
+        if span_lines <= simulation | assertion:
+            excluded["simulation" if span_lines <= simulation else "assertions"] += 1
             continue
-        if span_lines <= assertion:
-            excluded["assertions"] += 1
-            continue
-        rule = next((p for p in point_exclusions if p["file"] == path and p["line"] == line
-                     and p["kind"] in (kind, "any")), None)
-        if rule is not None:
-            rule["used"] += 1
-            excluded["listed"] += 1
+        if point_type == "line":
+            for number in span_lines - simulation - assertion:
+                key = (unit, path, number)
+                line_state[key] = line_state.get(key, True) and count > 0
+        if point_type == "branch" or option in BRANCH_KINDS:
+            branches.append(((unit, path, line), option, count))
+
+    totals = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    holes = []
+    used = defaultdict(int)
+
+    def listed(path, number, kind):
+        for index, rule in enumerate(point_exclusions):
+            if rule["file"] == path and rule["line"] == number and rule["kind"] in (kind, "any"):
+                used[index] += 1
+                excluded["listed"] += 1
+                return True
+        return False
+
+    for (unit, path, number), hit in sorted(line_state.items()):
+        if listed(path, number, "line"):
             continue
         for name in (unit, "block"):
-            totals[name][kind][1] += 1
-            totals[name][kind][0] += count > 0
+            totals[name]["line"][1] += 1
+            totals[name]["line"][0] += hit
+        if not hit:
+            holes.append((unit, path, number, "line", ""))
+    for (unit, path, number), option, count in branches:
+        if listed(path, number, "branch"):
+            continue
+        for name in (unit, "block"):
+            totals[name]["branch"][1] += 1
+            totals[name]["branch"][0] += count > 0
         if count == 0:
-            holes.append((unit, path, line, kind, option))
-    for rule in point_exclusions:
-        if rule["used"] == 0:
+            holes.append((unit, path, number, "branch", option))
+    for index, rule in enumerate(point_exclusions):
+        if not used[index]:
             errors.append(f"{EXCLUSIONS}: {rule['file']}:{rule['line']} excludes no point")
     return totals, holes, excluded
 
@@ -384,37 +411,58 @@ def main():
     for test in tests:
         groups[(test["filelist"], test["top"])].append(test)
 
-    # the top-level build is the longest, so it starts first with every job;
-    # the unit builds take one job each beside it
+    # The top-level build is the longest, so it starts first with every job and
+    # the unit builds take one job each beside it. Runs start as their build
+    # ends; top-level runs, the longest, go ahead of waiting unit runs.
     order = sorted(groups, key=lambda g: -len(groups[g]))
     status = 0
     results, builds = [], {}
+    waiting = queue.PriorityQueue()
+    done = queue.Queue()
+
+    def runner():
+        while True:
+            _, _, item = waiting.get()
+            if item is None:
+                return
+            test, binary = item
+            done.put(run_one(test, binary, build_dir, args.timeout))
+
+    workers = [threading.Thread(target=runner, daemon=True) for _ in range(args.jobs)]
+    for worker in workers:
+        worker.start()
+    submitted = 0
     top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         pending = {top_pool.submit(build, order[0], build_dir, args.jobs): order[0]}
         pending.update({pool.submit(build, g, build_dir, 1): g for g in order[1:]})
-        runs = []
-        run_slots = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
         for future in concurrent.futures.as_completed(pending):
             res = future.result()
             builds[res["group"]] = res
             state = "BUILT" if res["ok"] else "FAIL "
-            print(f"{state} {res['group'][1]:40s} {res['seconds']:7.1f} s  "
+            print(f"{state} {res['group'][1]:40s} {res['seconds']:7.1f} s  cpu {res['cpu']:7.1f} s  "
                   f"{os.path.relpath(res['log'], ROOT)}", flush=True)
             if not res["ok"]:
                 status = 1
                 continue
+            rank = 0 if res["group"] == order[0] else 1
             for test in groups[res["group"]]:
-                runs.append(run_slots.submit(run_one, test, res["binary"], build_dir, args.timeout))
-        for future in concurrent.futures.as_completed(runs):
-            res = future.result()
-            results.append(res)
-            state = "PASS" if res["passed"] else ("KNOWN" if res["name"] in known else "FAIL")
-            print(f"{state:5s} {res['name']:40s} {res['seconds']:7.1f} s  "
-                  f"{os.path.relpath(res['log'], ROOT)}", flush=True)
-        run_slots.shutdown()
+                waiting.put((rank, submitted, (test, res["binary"])))
+                submitted += 1
     top_pool.shutdown()
-    build_seconds = {g[1]: b["seconds"] for g, b in builds.items()}
+    for _ in workers:
+        waiting.put((2, submitted, None))
+        submitted += 1
+    for _ in range(len([t for g, b in builds.items() if b["ok"] for t in groups[g]])):
+        res = done.get()
+        results.append(res)
+        state = "PASS" if res["passed"] else ("KNOWN" if res["name"] in known else "FAIL")
+        print(f"{state:5s} {res['name']:40s} {res['seconds']:7.1f} s  cpu {res['cpu']:7.1f} s  "
+              f"{os.path.relpath(res['log'], ROOT)}", flush=True)
+    for worker in workers:
+        worker.join()
+    build_seconds = {g[1]: (b["seconds"], b["cpu"]) for g, b in builds.items()}
+    run_cpu = sum(r["cpu"] for r in results)
 
     failed = [r for r in results if not r["passed"] and r["name"] not in known]
     for res in failed:
@@ -469,8 +517,10 @@ def main():
         else:
             state = "hit"
         report.append(f"  {state:8s} {name:44s} {count if count is not None else '-':>8}  {path}")
-    report.append(f"builds: " + ", ".join(f"{k} {v:.0f} s" for k, v in sorted(build_seconds.items())))
-    report.append(f"wall time: {time.time() - start:.0f} s")
+    report.append("builds (wall, cpu): " + ", ".join(f"{k} {w:.0f} s {c:.0f} s"
+                                                    for k, (w, c) in sorted(build_seconds.items())))
+    report.append(f"test runs: {len(results)}, cpu {run_cpu:.0f} s; "
+                  f"whole run {time.time() - start:.0f} s wall")
 
     with open(os.path.join(build_dir, "holes.txt"), "w") as handle:
         for unit, path, line, kind, option in sorted(holes):
@@ -484,7 +534,16 @@ def main():
     for error in exclusions[2]:
         print(error)
         status = 1
-    if "block" not in totals or not totals["block"]["line"][1] or not totals["block"]["branch"][1]:
+    expected = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", "*.sv"))):
+        with open(path, errors="replace") as handle:
+            if re.search(r"\balways", handle.read()):
+                expected.append(os.path.basename(os.path.dirname(path)))
+    absent = [u for u in dict.fromkeys(expected) if u != "macros" and not totals[u]["line"][1]]
+    if absent:
+        print("no line point found in " + ", ".join(absent))
+        status = 1
+    if not totals["block"]["line"][1] or not totals["block"]["branch"][1]:
         print("no RTL line or branch point found")
         status = 1
     if not covers:
