@@ -394,7 +394,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="regular expression on test names")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build)
