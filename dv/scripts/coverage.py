@@ -318,9 +318,10 @@ def summarize(points, exclusions):
     holes = []
     used = defaultdict(int)
 
-    def listed(path, number, kind):
+    def listed(path, number, kind, option=""):
         for index, rule in enumerate(point_exclusions):
-            if rule["file"] == path and rule["line"] == number and rule["kind"] in (kind, "any"):
+            if rule["file"] == path and rule["line"] == number and \
+                    rule["kind"] in (kind, "any", f"{kind}:{option}"):
                 used[index] += 1
                 excluded["listed"] += 1
                 return True
@@ -335,7 +336,7 @@ def summarize(points, exclusions):
         if not hit:
             holes.append((unit, path, number, "line", ""))
     for (unit, path, number), option, count in branches:
-        if listed(path, number, "branch"):
+        if listed(path, number, "branch", option):
             continue
         for name in (unit, "block"):
             totals[name]["branch"][1] += 1
@@ -396,6 +397,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the logs and counts that a previous run left")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
@@ -410,6 +413,9 @@ def main():
     groups = defaultdict(list)
     for test in tests:
         groups[(test["filelist"], test["top"])].append(test)
+
+    if args.report_only:
+        return report(args, build_dir, start, exclusions, tests, known, {}, collect(tests, build_dir))
 
     # The top-level build is the longest, so it starts first with every job and
     # the unit builds take one job each beside it. Runs start as their build
@@ -461,6 +467,30 @@ def main():
               f"{os.path.relpath(res['log'], ROOT)}", flush=True)
     for worker in workers:
         worker.join()
+    return report(args, build_dir, start, exclusions, tests, known, builds, results, status)
+
+
+def collect(tests, build_dir):
+    """Results of the tests as a previous run left them."""
+    results = []
+    for test in tests:
+        work = os.path.join(build_dir, "run", test["name"])
+        log_path = os.path.join(work, "sim.log")
+        output = ""
+        if os.path.exists(log_path):
+            with open(log_path, errors="replace") as handle:
+                output = handle.read()
+        match = PASS_RE.search(output)
+        cpu = re.search(r"Verilator: cpu ([0-9.]+) s", output)
+        data = os.path.join(work, "coverage.dat")
+        passed = match is not None and int(match.group(1)) > 0 and os.path.exists(data)
+        results.append({"name": test["name"], "passed": passed, "code": 0 if passed else 1,
+                        "log": log_path, "data": data, "seconds": 0.0,
+                        "cpu": float(cpu.group(1)) if cpu else 0.0})
+    return results
+
+
+def report(args, build_dir, start, exclusions, tests, known, builds, results, status=0):
     build_seconds = {g[1]: (b["seconds"], b["cpu"]) for g, b in builds.items()}
     run_cpu = sum(r["cpu"] for r in results)
 
