@@ -160,7 +160,9 @@ module tbr_prp_tb;
 
   longint unsigned cycle;
   longint unsigned max_cycles;
-  logic            core_rst_q;
+  // starts high, so the first edge of the power-on reset is never checked
+  // whatever start state the simulator gives the testbench
+  logic            core_rst_q = 1'b1;
 
   always @(posedge core_clk) begin
     cycle++;
@@ -224,6 +226,7 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_rx2_tests.svh"
   `include "tbr_prp_tb_sub2_tests.svh"
   `include "tbr_prp_tb_mix_tests.svh"
+  `include "tbr_prp_tb_cov_tests.svh"
 
   initial begin
     int unsigned seed;
@@ -237,7 +240,8 @@ module tbr_prp_tb;
     start_clocks();
     build_env();
     power_on_reset();
-    run_test(test_name);
+    if (test_name.substr(0, 3) == "cov_") run_cov_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

@@ -357,7 +357,7 @@ endtask
 task automatic run_regs_test(string name);
   case (name)
     "regs_map": test_regs_map();
-    default:    $fatal(1, "no test named %s", name);
+    default:    run_cov_test(name);
   endcase
 endtask
 
