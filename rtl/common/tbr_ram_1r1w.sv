@@ -5,9 +5,15 @@
 // Arrays over 4,096 bits are tiled from 128 x 64 register-file macros; smaller
 // ones stay in flops. Read data appears one cycle after i_rd_en. A read of the
 // address written in the same cycle returns the old data.
+//
+// With RD_ADDR_REG set, a flop array registers the read address instead of the
+// data, so the address may arrive late in its cycle. Such a read returns the
+// data written in its own cycle, and the user must keep reads and writes of one
+// address apart.
 module tbr_ram_1r1w #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
+  parameter bit          RD_ADDR_REG = 1'b0,
   parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,
@@ -35,8 +41,18 @@ module tbr_ram_1r1w #(
       if (i_wr_en) mem_r[i_wr_addr] <= i_wr_data;
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_rd_en) o_rd_data <= mem_r[i_rd_addr];
+    if (RD_ADDR_REG) begin : g_rd_addr
+      logic [ADDR_W-1:0] rd_addr_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en) rd_addr_r <= i_rd_addr;
+      end
+
+      assign o_rd_data = mem_r[rd_addr_r];
+    end else begin : g_rd_data
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en) o_rd_data <= mem_r[i_rd_addr];
+      end
     end
 
   end else begin : g_macro
@@ -95,6 +111,8 @@ module tbr_ram_1r1w #(
   initial begin
     assert (BITS <= 4096 || DEPTH % TILE_DEPTH == 0)
       else $error("tbr_ram_1r1w: depth %0d is not a multiple of %0d", DEPTH, TILE_DEPTH);
+    assert (!RD_ADDR_REG || BITS <= 4096)
+      else $error("tbr_ram_1r1w: a registered read address needs a flop array");
   end
 `endif
 

@@ -157,9 +157,13 @@ module tbr_gpub_sched
       .o_rd_data(state_rd)
   );
 
+  // The TAL array registers its read address, so the issue choice does not
+  // feed its read mux in the same cycle. A TAL write never meets a read of
+  // the same publication (a_tal_read_apart).
   tbr_ram_1r1w #(
-      .DEPTH(TAL_DEPTH),
-      .WIDTH(TAL_W)
+      .DEPTH      (TAL_DEPTH),
+      .WIDTH      (TAL_W),
+      .RD_ADDR_REG(TAL_DEPTH * TAL_W <= 4096)
   ) u_tal_ram (
       .i_clk    (i_clk),
       .i_wr_en  (sweeping || tal_we),
@@ -453,6 +457,12 @@ module tbr_gpub_sched
   // commits never meet the sweep
   a_no_commit_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweeping |-> !i_commit_valid);
+
+  // the TAL read sees the array of its issue cycle, as a read-first array would
+  a_tal_read_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid && (i_issue_op inside {OP_DISPATCH, OP_READ}) && tal_we |->
+      tal_wpub != i_issue_pub);
 
   // k saturates where every t_min >= 1 is capped
   a_k_bound :
