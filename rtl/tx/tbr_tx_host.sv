@@ -91,6 +91,7 @@ module tbr_tx_host
   logic                                           wr_free;
   logic                                           load_data;
   logic                                           load_tail;
+  logic                                           word_slot;
   logic          [           1:0]                 wait_r;
   logic                                           error_r;
   logic                                           discard_r;
@@ -278,13 +279,15 @@ module tbr_tx_host
     end
   end
 
+  // The word register loads in every second-word slot of H_DATA, beat or not,
+  // so tvalid and tlast stay off its enable. Only wr_valid_r marks a real word,
+  // and the slot never comes while a word still waits (a_word_kept).
+  assign word_slot = (state_r == H_DATA) && count_r[2];
+
   always_ff @(posedge i_clk) begin
-    if (load_data) begin
-      wr_word_r <= acc_nxt;
-      wr_k_r    <= WORD_IDX_W'(count_r >> 3);
-    end else if (load_tail) begin
-      wr_word_r <= tail_word;
-      wr_k_r    <= tail_k_r;
+    if (word_slot || load_tail) begin
+      wr_word_r <= (state_r == H_TAIL) ? tail_word : acc_nxt;
+      wr_k_r    <= (state_r == H_TAIL) ? tail_k_r : WORD_IDX_W'(count_r >> 3);
     end
   end
 
@@ -314,6 +317,11 @@ module tbr_tx_host
   // a completed word always finds the word register free
   a_word_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (load_data || load_tail) |-> wr_free);
+
+  // a waiting word is written before the word register loads again
+  a_word_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (word_slot || load_tail) && wr_valid_r |-> wr_now);
 
   // tready falls with the last beat of every frame
   a_tready_last :
