@@ -355,39 +355,50 @@ module tbr_regs_ring
   assign end4_sel = prp ? end4_prp_r : end4_plain_r;
 
   // Distances after this cycle's pointer updates and release. The distance of
-  // the write position is kept as a base and a pending increment of one word,
-  // and the release is taken out of every candidate before the frame events
-  // choose one, so no adder follows the choice.
-  logic [PTR_W-1:0] idle_after;
-  logic [PTR_W-1:0] wr_after;
-  logic [PTR_W-1:0] end4_after;
-  logic [PTR_W-1:0] wr_base_nxt;
-  logic             wr_inc_nxt;
-  logic [PTR_W-1:0] idle_used_nxt;
+  // the write position is kept as a base and a pending increment of one word.
+  // Both outcomes of the release are formed and the release, which follows
+  // tready late in the cycle, only picks one of them at the end.
+  localparam int unsigned RELEASE_N = 2;
 
-  assign idle_after = idle_used_r - PTR_W'(i_release);
-  assign wr_after   = wr_used_r - PTR_W'(i_release);
-  assign end4_after = end4_sel - rel_ptr_r - PTR_W'(i_release);
+  logic [RELEASE_N-1:0][PTR_W-1:0] idle_after;
+  logic [RELEASE_N-1:0][PTR_W-1:0] wr_after;
+  logic [RELEASE_N-1:0][PTR_W-1:0] end4_after;
+  logic [RELEASE_N-1:0][PTR_W-1:0] wr_base_opt;
+  logic [RELEASE_N-1:0][PTR_W-1:0] idle_used_opt;
+  logic [    PTR_W-1:0]            wr_base_nxt;
+  logic                            wr_inc_nxt;
+  logic [    PTR_W-1:0]            idle_used_nxt;
 
   always_comb begin
-    wr_base_nxt = wr_after;
+    for (int rel = 0; rel < RELEASE_N; rel++) begin
+      idle_after[rel] = idle_used_r - PTR_W'(rel);
+      wr_after[rel]   = wr_used_r - PTR_W'(rel);
+      end4_after[rel] = end4_sel - rel_ptr_r - PTR_W'(rel);
+    end
+  end
+
+  always_comb begin
+    wr_base_opt = wr_after;
     wr_inc_nxt  = 1'b0;
     if (word_write) begin
-      wr_base_nxt = word_sof ? idle_after : wr_after;
+      wr_base_opt = word_sof ? idle_after : wr_after;
       wr_inc_nxt  = 1'b1;
     end else if (word_sof && !pend_r) begin
-      wr_base_nxt = idle_after;
+      wr_base_opt = idle_after;
     end
     if ((end_now && !keep && owner_now) || reject_now) begin
-      wr_base_nxt = idle_after;
+      wr_base_opt = idle_after;
       wr_inc_nxt  = 1'b0;
     end
     if (commit_go) begin
-      wr_base_nxt = end4_after;
+      wr_base_opt = end4_after;
       wr_inc_nxt  = 1'b0;
     end
-    idle_used_nxt = commit_go ? end4_after : idle_after;
+    idle_used_opt = commit_go ? end4_after : idle_after;
   end
+
+  assign wr_base_nxt   = wr_base_opt[i_release];
+  assign idle_used_nxt = idle_used_opt[i_release];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
