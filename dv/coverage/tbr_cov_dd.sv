@@ -49,13 +49,13 @@ endmodule
 bind tbr_dd tbr_cov_dd u_cov_dd (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_port_hit    (u_decide.is_port && u_decide.hit),
-    .i_confirm     (u_decide.u_window.row_c2),
-    .i_in_window   (u_decide.u_window.in_window),
-    .i_ahead       (u_decide.u_window.is_ahead),
-    .i_duplicate   (!u_decide.win_sub),
-    .i_behind      (6'(u_decide.u_window.behind)),
+    .i_port_hit    (u_update.is_port && u_update.hit),
+    .i_confirm     (judge_r.rule.row == tbr_dd_pkg::ROW_C2),
+    .i_in_window   (judge_r.rule.row == tbr_dd_pkg::ROW_C1),
+    .i_ahead       (judge_r.rule.row == tbr_dd_pkg::ROW_C4),
+    .i_duplicate   (!u_update.win_sub),
+    .i_behind      (6'(judge_r.entry.base - judge_r.acc.seq)),
     .i_sweep_due   (u_front.due_r),
-    .i_port_take   (u_front.take_a || u_front.take_b),
+    .i_port_take   (|u_front.take),
     .i_both_pending(u_front.pend_r[0].valid && u_front.pend_r[1].valid)
 );

@@ -347,7 +347,7 @@ task automatic test_tx_express_load();
           host_load();
         end
         window_end = window_start[index] + 30_000.0;
-        if (index == window_start.size() - 1 || window_start[index+1] > window_end) begin
+        if (index == $size(window_start) - 1 || window_start[index+1] > window_end) begin
           wait_ns(window_end - $realtime);
         end
       end
