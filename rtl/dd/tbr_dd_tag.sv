@@ -20,23 +20,13 @@ module tbr_dd_tag
   // and the request one cycle after that, so the flag is always the one of
   // the requesting frame. The next header is a whole frame start later.
   logic [PORT_N-1:0] vlan_r;
-  logic [PORT_N-1:0] hdr_seen_r;
-  logic [PORT_N-1:0] armed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vlan_r     <= '0;
-      hdr_seen_r <= '0;
-      armed_r    <= '0;
+      vlan_r <= '0;
     end else begin
       for (int port = 0; port < PORT_N; port++) begin
-        if (i_hdr[port].valid) begin
-          vlan_r[port]     <= i_hdr[port].key.vlan;
-          hdr_seen_r[port] <= 1'b1;
-          armed_r[port]    <= 1'b1;
-        end else if (i_req[port].valid) begin
-          hdr_seen_r[port] <= 1'b0;
-        end
+        if (i_hdr[port].valid) vlan_r[port] <= i_hdr[port].key.vlan;
       end
     end
   end
@@ -55,6 +45,25 @@ module tbr_dd_tag
 `ifndef SYNTHESIS
   // A frame cut by a core reset may end without a header, so the check starts
   // with the first header after reset.
+  logic [PORT_N-1:0] hdr_seen_r;
+  logic [PORT_N-1:0] armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_seen_r <= '0;
+      armed_r    <= '0;
+    end else begin
+      for (int port = 0; port < PORT_N; port++) begin
+        if (i_hdr[port].valid) begin
+          hdr_seen_r[port] <= 1'b1;
+          armed_r[port]    <= 1'b1;
+        end else if (i_req[port].valid) begin
+          hdr_seen_r[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < PORT_N; port++) begin : g_port_sva
     a_header_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
