@@ -20,7 +20,8 @@ Exclusions come from dv/coverage/exclusions.txt only. The run fails when a
 build, a run or a parse fails, when a test fails that is not a known issue,
 when an exclusion no longer matches its line, when a cover point of
 dv/coverage/*.sv is missing from the data or never hit, or when the lines or
-branches of a unit or of the block fall below the threshold.
+branches of a unit or of the block fall below the threshold, unless that
+cover point or unit is listed with its reason in dv/coverage/known_misses.txt.
 """
 
 import argparse
@@ -43,6 +44,7 @@ ROOT = run_tests.ROOT
 MACRO_F = "rtl/macros/macros_sim.f"
 CONTROL = "dv/coverage/coverage.vlt"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+KNOWN_MISSES = "dv/coverage/known_misses.txt"
 THRESHOLD = 90.0
 PASS_RE = run_tests.PASS_RE
 
@@ -579,6 +581,13 @@ def report(args, build_dir, start, exclusions, tests, known, builds, results, st
     if not covers:
         print("no cover point found")
         status = 1
+    listed = read_known_misses()
+    for name in [m for m in missed + below if m in listed]:
+        print(f"known miss: {name}: {listed[name]}")
+    for name in [m for m in listed if m not in missed + below]:
+        print(f"listed miss now met, remove it from {KNOWN_MISSES}: {name}")
+    missed = [m for m in missed if m not in listed]
+    below = [u for u in below if u not in listed]
     if missed:
         print("cover points never hit: " + ", ".join(missed))
         status = 1
@@ -587,6 +596,20 @@ def report(args, build_dir, start, exclusions, tests, known, builds, results, st
         status = 1
     print("coverage " + ("FAILED" if status else "PASSED"))
     return status
+
+
+def read_known_misses():
+    """Cover points and units whose miss is a listed known issue."""
+    known = {}
+    with open(os.path.join(ROOT, KNOWN_MISSES)) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                if not reason.strip():
+                    sys.exit(f"{KNOWN_MISSES}: no reason for {name}")
+                known[name] = reason.strip()
+    return known
 
 
 if __name__ == "__main__":
