@@ -569,7 +569,8 @@ def report(args, build_dir, start, exclusions, tests, known, builds, results, st
     expected = []
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", "*.sv"))):
         with open(path, errors="replace") as handle:
-            if re.search(r"\balways", handle.read()):
+            text = re.sub(r"`ifndef SYNTHESIS.*?`endif", "", handle.read(), flags=re.S)
+            if re.search(r"\balways", text):
                 expected.append(os.path.basename(os.path.dirname(path)))
     absent = [u for u in dict.fromkeys(expected) if u != "macros" and not totals[u]["line"][1]]
     if absent:
