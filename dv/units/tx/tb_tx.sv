@@ -658,6 +658,12 @@ module tb_tx;
     return d;
   endfunction
 
+  // template patched with the fields of a dispatch
+  function automatic bytes_t patched_by(input template_t t, input dispatch_t d);
+    return patched(t, int'(d.length), d.stnum, d.sqnum, d.tal, d.t_field, int'(d.off_stnum),
+                   int'(d.off_sqnum), int'(d.off_tal), int'(d.off_t));
+  endfunction
+
   function automatic void note_dispatch(input dispatch_t d, input longint acc, input real t);
     bit     [1:0] targets;
     int           uid;
@@ -679,45 +685,12 @@ module tb_tx;
     acc_time_of_uid[uid] = t;
     both = (acc >= win_lo[pub]) && (acc <= win_hi[pub] + 1) && (tpl_prev[pub] != null);
     if (acc < win_lo[pub] && tpl_prev[pub] != null) begin
-      now_bytes = patched(
-          tpl_prev[pub],
-          int'(d.length),
-          d.stnum,
-          d.sqnum,
-          d.tal,
-          d.t_field,
-          int'(d.off_stnum),
-          int'(d.off_sqnum),
-          int'(d.off_tal),
-          int'(d.off_t)
-      );
+      now_bytes = patched_by(tpl_prev[pub], d);
     end else begin
-      now_bytes = patched(
-          tpl_live[pub],
-          int'(d.length),
-          d.stnum,
-          d.sqnum,
-          d.tal,
-          d.t_field,
-          int'(d.off_stnum),
-          int'(d.off_sqnum),
-          int'(d.off_tal),
-          int'(d.off_t)
-      );
+      now_bytes = patched_by(tpl_live[pub], d);
     end
     if (both) begin
-      old_bytes = patched(
-          tpl_prev[pub],
-          int'(d.length),
-          d.stnum,
-          d.sqnum,
-          d.tal,
-          d.t_field,
-          int'(d.off_stnum),
-          int'(d.off_sqnum),
-          int'(d.off_tal),
-          int'(d.off_t)
-      );
+      old_bytes = patched_by(tpl_prev[pub], d);
     end
     for (int lan = 0; lan < 2; lan++) begin
       if (d.lans[lan] && (tb_up[lan] || unsure[lan])) begin
