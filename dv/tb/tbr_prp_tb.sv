@@ -228,6 +228,52 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_mix_tests.svh"
   `include "tbr_prp_tb_cov_tests.svh"
 
+  // test by name
+  task automatic run_test(string name);
+    case (name)
+      "rx_smoke":         test_rx_smoke();
+      "rx_line_rate":     test_rx_line_rate();
+      "rx_prp_skew":      test_rx_prp_skew();
+      "rx_headroom":      test_rx_headroom();
+      "rx_seq_wrap":      test_rx_seq_wrap();
+      "rx_backlog":       test_rx_backlog();
+      "rx_errors":        test_rx_errors();
+      "rx_resets":        test_rx_resets();
+      "rx_random":        test_rx_random();
+      "rx_stamp":         test_rx_stamp();
+      "rx_dd_population": test_rx_dd_population();
+      "rx_dd_collide":    test_rx_dd_collide();
+      "rx_reboot":        test_rx_reboot();
+      "tx_trip_latency":  test_tx_trip_latency();
+      "tx_copy_timing":   test_tx_copy_timing();
+      "tx_host":          test_tx_host();
+      "tx_stamp":         test_tx_stamp();
+      "tx_wrap":          test_tx_wrap();
+      "tx_resets":        test_tx_resets();
+      "tx_express_load":  test_tx_express_load();
+      "tx_full_size":     test_tx_full_size();
+      "tx_outage":        test_tx_outage();
+      "tx_tpl_rewrite":   test_tx_tpl_rewrite();
+      "tx_lan_disable":   test_tx_lan_disable();
+      "tx_reset_domains": test_tx_reset_domains();
+      "fw_view":          test_fw_view();
+      "sub_supervision":  test_sub_supervision();
+      "rx_vlan_rule":     test_rx_vlan_rule();
+      "rx_reboot_skew":   test_rx_reboot_skew();
+      "rx_time_steps":    test_rx_time_steps();
+      "sub_full":         test_sub_full();
+      "sub_evq_overflow": test_sub_evq_overflow();
+      "sub_reconfig":     test_sub_reconfig();
+      "sub_core_reset":   test_sub_core_reset();
+      "sub_start_lost":   test_sub_start_lost();
+      "mix_random":       test_mix_random();
+      "cov_axil_errors":  test_cov_axil_errors();
+      "cov_pub_readback": test_cov_pub_readback();
+      "regs_map":         test_regs_map();
+      default:            $fatal(1, "no test named %s", name);
+    endcase
+  endtask
+
   initial begin
     int unsigned seed;
     seed = $urandom();
@@ -240,8 +286,7 @@ module tbr_prp_tb;
     start_clocks();
     build_env();
     power_on_reset();
-    if (test_name.substr(0, 3) == "cov_") run_cov_test(test_name);
-    else run_test(test_name);
+    run_test(test_name);
     finish_test();
   end
 

@@ -2,14 +2,6 @@
 // tbr_prp_tb_cov_tests.svh : tests that close coverage holes
 // =============================================================================
 
-task automatic run_cov_test(string name);
-  case (name)
-    "cov_axil_errors":  test_cov_axil_errors();
-    "cov_pub_readback": test_cov_pub_readback();
-    default:            $fatal(1, "no test named %s", name);
-  endcase
-endtask
-
 // ===========================================================================
 // AXI4-Lite error responses in every window
 // ===========================================================================

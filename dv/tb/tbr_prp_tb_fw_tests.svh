@@ -2,13 +2,6 @@
 // tbr_prp_tb_fw_tests.svh : firmware view of the block over AXI4-Lite
 // =============================================================================
 
-task automatic run_fw_test(string name);
-  case (name)
-    "fw_view": test_fw_view();
-    default:   run_sub_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // Firmware access routines
 // ===========================================================================

@@ -2,13 +2,6 @@
 // tbr_prp_tb_mix_tests.svh : every path of the block at once
 // =============================================================================
 
-task automatic run_mix_test(string name);
-  case (name)
-    "mix_random": test_mix_random();
-    default:      run_regs_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // Traffic of each path
 // ===========================================================================

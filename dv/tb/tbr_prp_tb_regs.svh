@@ -354,13 +354,6 @@ endtask
 // Register map test
 // ===========================================================================
 
-task automatic run_regs_test(string name);
-  case (name)
-    "regs_map": test_regs_map();
-    default:    run_cov_test(name);
-  endcase
-endtask
-
 function automatic int unsigned reg_window(string name);
   return reg_map[name] >> 16;
 endfunction

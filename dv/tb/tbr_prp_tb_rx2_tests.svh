@@ -2,15 +2,6 @@
 // tbr_prp_tb_rx2_tests.svh : PRP tag rule, reboot skews and stepped time
 // =============================================================================
 
-task automatic run_rx2_test(string name);
-  case (name)
-    "rx_vlan_rule":   test_rx_vlan_rule();
-    "rx_reboot_skew": test_rx_reboot_skew();
-    "rx_time_steps":  test_rx_time_steps();
-    default:          run_sub2_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // PRP trailer against the VLAN tag
 // ===========================================================================

@@ -2,25 +2,6 @@
 // tbr_prp_tb_rx_tests.svh : top-level tests of the receive path
 // =============================================================================
 
-task automatic run_test(string name);
-  case (name)
-    "rx_smoke":         test_rx_smoke();
-    "rx_line_rate":     test_rx_line_rate();
-    "rx_prp_skew":      test_rx_prp_skew();
-    "rx_headroom":      test_rx_headroom();
-    "rx_seq_wrap":      test_rx_seq_wrap();
-    "rx_backlog":       test_rx_backlog();
-    "rx_errors":        test_rx_errors();
-    "rx_resets":        test_rx_resets();
-    "rx_random":        test_rx_random();
-    "rx_stamp":         test_rx_stamp();
-    "rx_dd_population": test_rx_dd_population();
-    "rx_dd_collide":    test_rx_dd_collide();
-    "rx_reboot":        test_rx_reboot();
-    default:            run_tx_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // Frames of the tests
 // ===========================================================================

@@ -2,17 +2,6 @@
 // tbr_prp_tb_sub2_tests.svh : supervision at full size, queue and resets
 // =============================================================================
 
-task automatic run_sub2_test(string name);
-  case (name)
-    "sub_full":         test_sub_full();
-    "sub_evq_overflow": test_sub_evq_overflow();
-    "sub_reconfig":     test_sub_reconfig();
-    "sub_core_reset":   test_sub_core_reset();
-    "sub_start_lost":   test_sub_start_lost();
-    default:            run_mix_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // Helpers
 // ===========================================================================

@@ -2,13 +2,6 @@
 // tbr_prp_tb_sub_tests.svh : top-level tests of subscription supervision
 // =============================================================================
 
-task automatic run_sub_test(string name);
-  case (name)
-    "sub_supervision": test_sub_supervision();
-    default:           run_rx2_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // Helpers
 // ===========================================================================

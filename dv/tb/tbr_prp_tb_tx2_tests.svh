@@ -2,21 +2,8 @@
 // tbr_prp_tb_tx2_tests.svh : transmit tests under load, outage and full size
 // =============================================================================
 
-task automatic run_tx2_test(string name);
-  define_tx2_registers();
-  case (name)
-    "tx_express_load":  test_tx_express_load();
-    "tx_full_size":     test_tx_full_size();
-    "tx_outage":        test_tx_outage();
-    "tx_tpl_rewrite":   test_tx_tpl_rewrite();
-    "tx_lan_disable":   test_tx_lan_disable();
-    "tx_reset_domains": test_tx_reset_domains();
-    default:            run_fw_test(name);
-  endcase
-endtask
-
 // ===========================================================================
-// Registers used only here
+// Constants
 // ===========================================================================
 
 localparam logic [19:0] PUB_BLOCK_BASE = 20'h5_1000;
@@ -24,17 +11,6 @@ localparam int PUB_BLOCK_STEP = 'h80;
 localparam int LEAD_NS = 58;
 localparam real PREAMBLE_NS = 56.0;
 localparam real GAP_NS = 96.0;
-
-function automatic void define_tx2_registers();
-  if (!reg_map.exists("PUB.ENABLED_LO")) reg_map["PUB.ENABLED_LO"] = 'h5_0020;
-  if (!reg_map.exists("PUB.ACTIVE_LO")) reg_map["PUB.ACTIVE_LO"] = 'h5_0028;
-  if (!reg_map.exists("PUB.ACTIVE_HI")) reg_map["PUB.ACTIVE_HI"] = 'h5_002C;
-  if (!reg_map.exists("TX.IRQ_ENABLE")) reg_map["TX.IRQ_ENABLE"] = 'h6_0014;
-  if (!reg_map.exists("TX.CANCELS")) reg_map["TX.CANCELS"] = 'h6_0060;
-  if (!reg_map.exists("TX.DISPATCH_DROPS")) reg_map["TX.DISPATCH_DROPS"] = 'h6_0064;
-  if (!reg_map.exists("TX.TS_A_SEC_HI")) reg_map["TX.TS_A_SEC_HI"] = 'h6_008C;
-  if (!reg_map.exists("TX.TS_B_SEC_HI")) reg_map["TX.TS_B_SEC_HI"] = 'h6_009C;
-endfunction
 
 // ===========================================================================
 // Time conversions

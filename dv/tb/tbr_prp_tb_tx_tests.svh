@@ -2,18 +2,6 @@
 // tbr_prp_tb_tx_tests.svh : top-level tests of the transmit path
 // =============================================================================
 
-task automatic run_tx_test(string name);
-  case (name)
-    "tx_trip_latency": test_tx_trip_latency();
-    "tx_copy_timing":  test_tx_copy_timing();
-    "tx_host":         test_tx_host();
-    "tx_stamp":        test_tx_stamp();
-    "tx_wrap":         test_tx_wrap();
-    "tx_resets":       test_tx_resets();
-    default:           run_tx2_test(name);
-  endcase
-endtask
-
 // ===========================================================================
 // Helpers
 // ===========================================================================
