@@ -4,7 +4,7 @@ Subscription supervision (``tbr_gsub``)
 ``tbr_gsub`` supervises 128 GOOSE subscriptions. Each receive port has its own
 BER walker, because frames of both LANs overlap in time and only the
 duplicate-discard verdict decides which copy counts. A walker takes the
-port's receive stream through an 8-word input buffer, one byte per cycle,
+port's receive stream through a 32-word input buffer, one byte per cycle,
 follows the tag path of the subscription that classification reported, and
 extracts timeAllowedtoLive, stNum, sqNum and up to 32 boolean members. Its
 result waits for the frame's verdict. A frame whose verdict has
@@ -478,13 +478,31 @@ A frame that is cut off is counted as cut off whatever its contents, because
 the bytes after the cut are the FCS. The bytes after the PDU (padding, PRP
 trailer, FCS) are not parsed.
 
-The input buffer holds 8 words. The walker takes one byte per cycle while it
+The input buffer holds 32 words. The walker takes one byte per cycle while it
 parses and one whole word per cycle once it has left the PDU or the frame is
 not walked, so it keeps up with the port's average of one word per 18 cycles.
-From an empty buffer it absorbs a burst of 8 back-to-back words. A word of a
-frame that finds 7 words in the buffer is dropped, the frame's outcome is
-overrun, and every further word of the frame but its end word is dropped. The
-end word always has room.
+A word of a frame that finds 31 words in the buffer is dropped, the frame's
+outcome is overrun, and every further word of the frame but its end word is
+dropped. The end word always has room. The walker reads the head word from a
+register, and a word that arrives at an empty buffer is at the head in the
+next cycle.
+
+A port delivers words back to back only when its receive FIFO releases a
+backlog, which builds up behind the end-record and start-word spacing of
+``tbr_gmii_rx`` when frames or gaps are shorter than the standard allows. Such
+a burst holds at most 18 words, the 16 of the receive FIFO and those that
+arrive while it drains. The input buffer takes 31 back-to-back words even when
+the walker takes none of them. Between bursts the walker spends one cycle per
+byte it parses, one per element it closes and a few per frame, which is far
+less than the frame's time on the wire (4.6 cycles per byte). The walker
+therefore keeps up with every stream that the port delivers, down to frames of
+one byte with no preamble and a gap of one byte (a frame every 24 ns, about
+41.7 million frames per second). With such traffic the receive FIFO of
+``tbr_gmii_rx`` is the limit, as its section "Latencies" describes. Test
+``sub_start_lost`` of ``make test`` sends, on both ports, bursts of 30 frames
+of one to eight bytes with no preamble and a gap of one byte, each burst
+followed at once by a subscribed frame. No frame start is lost, and the
+supervision state, events and counters match the reference model.
 
 A frame whose start word is dropped never reaches the walker as a frame. It
 gets no subscription and no outcome, so neither ``CNT_OVERRUN`` nor any other

@@ -32,9 +32,12 @@ module tbr_gsub_inbuf
     output logic [SUB_W-1:0] o_cls_sub
 );
 
-  inbuf_entry_t                buf_r        [INBUF_N];
+  inbuf_entry_t                store_r       [INBUF_N];
   logic         [INBUF_AW-1:0] wr_ptr_r;
   logic         [INBUF_AW-1:0] rd_ptr_r;
+  logic         [INBUF_AW-1:0] store_count_r;
+  inbuf_entry_t                head_r;
+  logic                        head_valid_r;
   logic         [  INBUF_AW:0] count_r;
   logic                        in_frame_r;
   logic                        in_overrun_r;
@@ -47,9 +50,15 @@ module tbr_gsub_inbuf
   logic                        overrun_nxt;
   logic         [     LEN_W:0] len_sum;
   logic         [   LEN_W-1:0] in_len_nxt;
+  inbuf_entry_t                entry;
+  logic                        take;
+  logic                        store_empty;
+  logic                        load;
+  logic                        bypass;
+  logic                        store_write;
 
   // ===========================================================================
-  // Write side: one slot stays free for the end word of the frame
+  // Write side: one word of room stays free for the end word of the frame
   // ===========================================================================
 
   assign accept = i_word.valid && (i_word.sof || in_frame_r);
@@ -62,10 +71,34 @@ module tbr_gsub_inbuf
   assign in_len_nxt  = i_word.sof ? LEN_W'(i_word.nbytes)
                                   : (len_sum[LEN_W] ? {LEN_W{1'b1}} : len_sum[LEN_W-1:0]);
 
+  assign entry = '{
+          sof: i_word.sof,
+          eof: i_word.eof,
+          overrun: overrun_nxt,
+          nbytes: i_word.nbytes,
+          data: i_word.data
+      };
+
+  // ===========================================================================
+  // Head register and the store behind it
+  // ===========================================================================
+
+  // The walker reads the head from a flop. A word goes straight to the head
+  // when the store is empty and the head is free this cycle, so an idle
+  // buffer adds no cycle. The store has INBUF_N entries for a plain pointer
+  // wrap, but the count limit leaves at most INBUF_N - 1 of them in use.
+  assign take = !head_valid_r || i_pop;
+  assign store_empty = (store_count_r == '0);
+  assign load = take && !store_empty;
+  assign bypass = write && take && store_empty;
+  assign store_write = write && !bypass;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r        <= '0;
       rd_ptr_r        <= '0;
+      store_count_r   <= '0;
+      head_valid_r    <= 1'b0;
       count_r         <= '0;
       in_frame_r      <= 1'b0;
       in_overrun_r    <= 1'b0;
@@ -76,8 +109,10 @@ module tbr_gsub_inbuf
       o_cls_sub_valid <= 1'b0;
       o_cls_sub       <= '0;
     end else begin
-      if (write) wr_ptr_r <= wr_ptr_r + 1'b1;
-      if (i_pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      if (store_write) wr_ptr_r <= wr_ptr_r + 1'b1;
+      if (load) rd_ptr_r <= rd_ptr_r + 1'b1;
+      store_count_r <= store_count_r + INBUF_AW'(store_write) - INBUF_AW'(load);
+      if (take) head_valid_r <= load || bypass;
       count_r <= count_r + (INBUF_AW + 1)'(write) - (INBUF_AW + 1)'(i_pop);
       o_start_lost <= accept && i_word.sof && !room;
 
@@ -100,19 +135,13 @@ module tbr_gsub_inbuf
   end
 
   always_ff @(posedge i_clk) begin
-    if (write) begin
-      buf_r[wr_ptr_r] <= '{
-          sof: i_word.sof,
-          eof: i_word.eof,
-          overrun: overrun_nxt,
-          nbytes: i_word.nbytes,
-          data: i_word.data
-      };
-    end
+    if (store_write) store_r[wr_ptr_r] <= entry;
+    if (load) head_r <= store_r[rd_ptr_r];
+    else if (bypass) head_r <= entry;
   end
 
-  assign o_head       = buf_r[rd_ptr_r];
-  assign o_head_valid = (count_r != '0);
+  assign o_head       = head_r;
+  assign o_head_valid = head_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -128,6 +157,18 @@ module tbr_gsub_inbuf
 
   a_no_pop_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+
+  // the store holds words only behind a valid head, and never overfills
+  a_store_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !store_empty |-> head_valid_r);
+
+  a_store_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r == (INBUF_AW + 1)'(store_count_r) + (INBUF_AW + 1)'(head_valid_r));
+
+  a_store_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    store_write |-> (store_count_r < INBUF_AW'(INBUF_N - 1)));
 
   // a classification never arrives in the cycle a new frame starts
   a_cls_not_at_sof :

@@ -21,7 +21,7 @@ package tbr_gsub_pkg;
 
   localparam int unsigned OFF_W = 13;  // frame offsets and element ends
   localparam int unsigned LEN_SAT_W = 12;  // lengths saturate here
-  localparam int unsigned INBUF_N = 8;
+  localparam int unsigned INBUF_N = 32;
   localparam int unsigned INBUF_AW = $clog2(INBUF_N);
 
   localparam int unsigned SLOT_N = 256;

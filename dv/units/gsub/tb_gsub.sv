@@ -408,6 +408,7 @@ module tb_gsub;
     longint start;    // earliest first word
     int     delay;    // extra gap before the frame
     int     gap;      // cycles from the end word to the next frame
+    int     tail;     // last words sent back to back, whatever the spacing
     int     id;
   } job_t;
 
@@ -487,8 +488,12 @@ module tb_gsub;
             vq_eof[p].push_back(cycle);
           end else begin
             drv_word[p]++;
-            drv_next[p] = cycle +
-                ((drv_job[p].spacing == 0) ? 18 + $urandom_range(1) : drv_job[p].spacing);
+            if (drv_word[p] >= frame_words(drv_job[p].f) - drv_job[p].tail) begin
+              drv_next[p] = cycle + 1;
+            end else begin
+              drv_next[p] = cycle +
+                  ((drv_job[p].spacing == 0) ? 18 + $urandom_range(1) : drv_job[p].spacing);
+            end
           end
         end
 
@@ -532,7 +537,8 @@ module tb_gsub;
   // queue a frame; dd_lat and cls_lat below 0 draw them at random
   function automatic void send(
       int p, int f, int s, bit accept = 1'b1, int dup = -1, int dd_lat = -1, int cls_lat = -1,
-      int spacing = 0, longint start = 0, bit abort = 1'b0, int delay = 0, int gap = GAP_MIN);
+      int spacing = 0, longint start = 0, bit abort = 1'b0, int delay = 0, int gap = GAP_MIN,
+      int tail = 0);
     job_t job;
     job.f       = f;
     job.sub     = s;
@@ -545,6 +551,7 @@ module tb_gsub;
     job.start   = start;
     job.delay   = delay;
     job.gap     = gap;
+    job.tail    = tail;
     job.id      = ++job_id;
     inflight[s]++;
     job_q[p].push_back(job);

@@ -656,44 +656,47 @@ task automatic test_snapshot();
 endtask
 
 // ---------------------------------------------------------------------------
-// Bursts of frames below the minimum size: frame starts lost to a full buffer
+// Back-to-back words: frame starts lost to a full buffer
 // ---------------------------------------------------------------------------
 
-// Each round sends a frame of 40 to 63 bytes with its words back to back,
-// which fills the input buffer, and in the cycle after its end word a full-size
-// frame whose start finds the buffer full. The second frame's words come
-// every other cycle, so the walker has finished the first frame when the
-// second one ends and the unit keeps one pending frame per port. The
-// verdicts refuse every frame of the bursts, so only lost starts are counted.
+// Each round sends a long frame whose last words come back to back, which
+// fills the input buffer, and in the cycle after its end word a full-size
+// frame whose start finds the buffer full. The buffer is full at the end word
+// only for a few tail lengths, because a longer tail overruns the frame itself
+// and the buffer drains before its end word, so the rounds sweep the length.
+// The second frame's words come every fifth cycle, so the walker has finished
+// the first frame when the second one ends and the unit keeps one pending
+// frame per port. The verdicts refuse every frame of the bursts, so only lost
+// starts are counted.
 task automatic test_burst();
-  int     runt;
+  int     fill;
   int     good;
   longint t0;
-  runt = -1;
+  fill = -1;
   good = -1;
   for (int f = 0; f < GSUB_FRAME_N; f++) begin
-    if (rec_cfg(f) != GSUB_C_BASIC) continue;
-    if (rec_len(f) >= 40 && rec_len(f) < 64 && runt < 0) runt = f;
-    if (good < 0 && rec_outcome(f) == 0 && rec_sub_valid(f)) good = f;
+    if (rec_cfg(f) == GSUB_C_SPARSE && rec_len(f) > 8 * INBUF_N + 256 && fill < 0) fill = f;
+    if (rec_cfg(f) == GSUB_C_BASIC && good < 0 && rec_outcome(f) == 0 && rec_sub_valid(f)) good = f;
   end
-  if (runt < 0 || good < 0) begin
-    fail("no frame of 40 to 63 bytes or no good frame of the basic configuration");
+  if (fill < 0 || good < 0) begin
+    fail("no long frame of the sparse configuration or no good frame of the basic one");
     return;
   end
 
   configure(3, GSUB_C_BASIC);
+  configure(4, GSUB_C_SPARSE);
   send(0, good, 3);
   wait_ports_idle();
 
-  // both ports start together, so they also lose their starts in one cycle
-  t0 = cycle + 200;
-  for (int n = 0; n < 8; n++) begin
+  // both ports start together, so they may also lose their starts in one cycle
+  for (int tail = INBUF_N; tail <= INBUF_N + 24; tail++) begin
+    t0 = cycle + 200;
     for (int p = 0; p < PORT_N; p++) begin
-      send(p, runt, 3, 1'b0, -1, 1, 0, 1, t0, 1'b0, 0, 1);
-      send(p, good, 3, 1'b0, -1, 1, 0, 2);
+      send(p, fill, 4, 1'b0, -1, 1, 0, 0, t0, 1'b0, 0, 1, tail);
+      send(p, good, 3, 1'b0, -1, 1, 0, 5);
     end
+    wait_ports_idle();
   end
-  wait_ports_idle();
   checks++;
   if (m_count[CNT_START_LOST] == 0) fail("the bursts lost no frame start");
   $display("frame starts lost: %0d", m_count[CNT_START_LOST]);

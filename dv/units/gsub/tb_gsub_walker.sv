@@ -326,11 +326,12 @@ module tb_gsub_walker;
     drain();
     deny_pct = 0;
 
-    // a burst of 8 back-to-back words is absorbed, a longer one overruns
+    // a burst of INBUF_N back-to-back words is absorbed, a frame of the
+    // sparse configuration sent back to back overruns
     for (int f = 0; f < 6; f++) begin
-      send_burst(f, 8);
+      send_burst(f, INBUF_N);
       idle(92);
-      send_frame(f, 3, 1, -1);
+      send_frame(sparse_frame(f), 3, 1, -1);
       idle(92);
     end
     drain();
@@ -374,6 +375,16 @@ module tb_gsub_walker;
     else $display("RESULT: FAIL checks=%0d errors=%0d", checks, errors);
     $finish;
   end
+
+  // the k-th frame of the sparse configuration, counted from 0 with wrap
+  function automatic int sparse_frame(int k);
+    int found[$];
+    for (int f = 0; f < GSUB_FRAME_N; f++) begin
+      if (rec_cfg(f) == GSUB_C_SPARSE && rec_len(f) > 4 * (2 * INBUF_N + 8)) found.push_back(f);
+    end
+    if (found.size() == 0) $fatal(1, "no frame of the sparse configuration long enough");
+    return found[k%found.size()];
+  endfunction
 
   // first n words back to back, the rest at the word rate
   task automatic send_burst(int f, int n);
