@@ -522,6 +522,23 @@ without a subscription or with the outcome aborted has no effect and is not
 counted. A taken frame with outcome malformed, cut off or overrun changes no
 state and increments its counter.
 
+The walk of a frame can end after the end words of later frames of its port,
+when its words came back to back. The frame-end records and verdicts of up to
+three later frames wait in order behind the pending frame, and the walker
+holds its next result until the pending frame has entered the commit pipeline
+or been dropped. The walk of a frame must therefore end before the fourth
+frame end of its port after its own, which at the port's spacing of frame ends
+is at least 128 cycles after its end word. An assertion checks this. A burst
+of the port (at most 18 words) leaves the walker at most 18 words behind at an
+end word, and a GOOSE PDU takes it about 4 to 5 cycles per word, so its walk
+ends about 90 cycles after the end word at the latest. This bound holds for
+PDUs as publishers build them and was not proved for PDUs full of empty nested
+elements, whose closes cost one cycle each. Test ``gsub_lag`` of ``make test``
+sends frames with up to 25 words in the input buffer at their end word, whose
+walks end up to 102 cycles after it, behind the ends and verdicts of two
+later frames, and the supervision state, events and counters match the
+reference model.
+
 A taken frame with outcome good is compared with the last committed stNum
 (S) and sqNum (Q) of the subscription. The rules follow the definitions of
 stNum and sqNum for the GOOSE message in IEC 61850-8-1 (Specific

@@ -40,6 +40,7 @@ module tbr_gsub
   logic         [  PORT_N-1:0][MWORD_AW-1:0] walk_mem_addr;
   logic         [  PORT_N-1:0]               walk_mem_gnt;
   walk_result_t [  PORT_N-1:0]               walk_result;
+  logic         [  PORT_N-1:0]               walk_result_ready;
 
   logic         [  PORT_N-1:0]               frame_req;
   frame_op_t    [  PORT_N-1:0]               frame_op;
@@ -118,6 +119,7 @@ module tbr_gsub
         .i_busy         (busy),
         .i_busy_sub     (busy_sub),
         .o_result       (walk_result[port]),
+        .i_result_ready (walk_result_ready[port]),
         .o_start_lost   (start_lost[port])
     );
 
@@ -134,7 +136,8 @@ module tbr_gsub
         .i_busy_sub      (busy_sub),
         .o_req           (frame_req[port]),
         .o_op            (frame_op[port]),
-        .i_gnt           (frame_gnt[port])
+        .i_gnt           (frame_gnt[port]),
+        .o_result_ready  (walk_result_ready[port])
     );
   end
 

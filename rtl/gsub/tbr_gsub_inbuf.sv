@@ -20,9 +20,6 @@ module tbr_gsub_inbuf
     output logic         o_head_valid,
     input  logic         i_pop,
 
-    // length of the last frame whose end word arrived
-    output logic [LEN_W-1:0] o_end_len,
-
     // a frame start found the buffer full, one cycle later
     output logic o_start_lost,
 
@@ -41,15 +38,12 @@ module tbr_gsub_inbuf
   logic         [  INBUF_AW:0] count_r;
   logic                        in_frame_r;
   logic                        in_overrun_r;
-  logic         [   LEN_W-1:0] in_len_r;
 
   logic                        accept;
   logic                        room;
   logic                        drop_data;
   logic                        write;
   logic                        overrun_nxt;
-  logic         [     LEN_W:0] len_sum;
-  logic         [   LEN_W-1:0] in_len_nxt;
   inbuf_entry_t                entry;
   logic                        take;
   logic                        store_empty;
@@ -67,9 +61,6 @@ module tbr_gsub_inbuf
   assign drop_data = !i_word.sof && !i_word.eof && in_overrun_r;
   assign write = accept && room && !drop_data;
   assign overrun_nxt = i_word.sof ? !room : (in_overrun_r || !room);
-  assign len_sum = {1'b0, in_len_r} + (LEN_W + 1)'(i_word.nbytes);
-  assign in_len_nxt  = i_word.sof ? LEN_W'(i_word.nbytes)
-                                  : (len_sum[LEN_W] ? {LEN_W{1'b1}} : len_sum[LEN_W-1:0]);
 
   assign entry = '{
           sof: i_word.sof,
@@ -102,8 +93,6 @@ module tbr_gsub_inbuf
       count_r         <= '0;
       in_frame_r      <= 1'b0;
       in_overrun_r    <= 1'b0;
-      in_len_r        <= '0;
-      o_end_len       <= '0;
       o_start_lost    <= 1'b0;
       o_cls_valid     <= 1'b0;
       o_cls_sub_valid <= 1'b0;
@@ -119,8 +108,6 @@ module tbr_gsub_inbuf
       if (accept) begin
         in_frame_r   <= !i_word.eof;
         in_overrun_r <= overrun_nxt;
-        in_len_r     <= in_len_nxt;
-        if (i_word.eof) o_end_len <= in_len_nxt;
       end
 
       // a new frame forgets the previous classification

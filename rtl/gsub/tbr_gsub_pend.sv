@@ -25,12 +25,18 @@ module tbr_gsub_pend
     // frame operation to the commit pipeline
     output logic      o_req,
     output frame_op_t o_op,
-    input  logic      i_gnt
+    input  logic      i_gnt,
+
+    // the walker may hand over its next result
+    output logic o_result_ready
 );
 
   // ===========================================================================
-  // Pending frame
+  // Pending frame and the frame ends waiting behind it
   // ===========================================================================
+
+  localparam int unsigned WAIT_N = 3;
+  localparam int unsigned WAIT_AW = $clog2(WAIT_N);
 
   logic                    open_r;
   logic                    got_verdict_r;
@@ -50,10 +56,35 @@ module tbr_gsub_pend
   logic     [        31:0] ts_sec_r;
   logic     [    NS_W-1:0] ts_ns_r;
 
+  logic     [  WAIT_N-1:0] wait_valid_r;
+  logic     [  WAIT_N-1:0] wait_good_r;
+  logic     [  WAIT_N-1:0] wait_verdict_r;
+  logic     [  WAIT_N-1:0] wait_accept_r;
+  logic     [        31:0] wait_sec_r       [WAIT_N];
+  logic     [    NS_W-1:0] wait_ns_r        [WAIT_N];
+
   logic                    ready;
   logic                    busy_hit;
   logic                    take;
   logic                    close;
+  logic                    advance;
+  logic                    new_head;
+  logic                    end_lost;
+  logic                    newest_verdict;
+  logic     [ WAIT_AW-1:0] newest;
+
+  logic                    open_nxt;
+  logic                    good_nxt;
+  logic                    got_verdict_nxt;
+  logic                    accept_nxt;
+  logic     [        31:0] ts_sec_nxt;
+  logic     [    NS_W-1:0] ts_ns_nxt;
+  logic     [  WAIT_N-1:0] wait_valid_nxt;
+  logic     [  WAIT_N-1:0] wait_good_nxt;
+  logic     [  WAIT_N-1:0] wait_verdict_nxt;
+  logic     [  WAIT_N-1:0] wait_accept_nxt;
+  logic     [        31:0] wait_sec_nxt     [WAIT_N];
+  logic     [    NS_W-1:0] wait_ns_nxt      [WAIT_N];
 
   // ===========================================================================
   // TAL in microseconds: clamp, then 1,024 - 8 - 16 times the milliseconds
@@ -83,11 +114,6 @@ module tbr_gsub_pend
       data_r     <= i_result.data;
     end
     tal_us_r <= tal_part_r - {6'b0, tal_ms_r, 4'b0};
-
-    if (i_end_valid) begin
-      ts_sec_r <= i_end_ts.sec[31:0];
-      ts_ns_r  <= i_end_ts.ns;
-    end
   end
 
   // ===========================================================================
@@ -101,31 +127,122 @@ module tbr_gsub_pend
   assign close = ready && (!take || i_gnt);
   assign o_req = ready && take;
 
+  // The walk of a frame can end after the ends of later frames, when its words
+  // came back to back. Those frame ends and their verdicts wait in order behind
+  // the pending frame, and the walker holds a result while the pending frame
+  // still has its own.
+  assign advance = close && wait_valid_r[0];
+  assign o_result_ready = !(open_r && got_walk_r);
+
+  always_comb begin
+    open_nxt         = open_r && !close;
+    good_nxt         = good_r;
+    got_verdict_nxt  = got_verdict_r;
+    accept_nxt       = accept_r;
+    ts_sec_nxt       = ts_sec_r;
+    ts_ns_nxt        = ts_ns_r;
+    wait_valid_nxt   = wait_valid_r;
+    wait_good_nxt    = wait_good_r;
+    wait_verdict_nxt = wait_verdict_r;
+    wait_accept_nxt  = wait_accept_r;
+    wait_sec_nxt     = wait_sec_r;
+    wait_ns_nxt      = wait_ns_r;
+    new_head         = 1'b0;
+    end_lost         = 1'b0;
+    newest_verdict   = 1'b0;
+
+    // oldest waiting end moves up
+    if (advance) begin
+      open_nxt        = 1'b1;
+      good_nxt        = wait_good_r[0];
+      got_verdict_nxt = wait_verdict_r[0];
+      accept_nxt      = wait_accept_r[0];
+      ts_sec_nxt      = wait_sec_r[0];
+      ts_ns_nxt       = wait_ns_r[0];
+      new_head        = 1'b1;
+      for (int i = 0; i < WAIT_N - 1; i++) begin
+        wait_valid_nxt[i]   = wait_valid_r[i+1];
+        wait_good_nxt[i]    = wait_good_r[i+1];
+        wait_verdict_nxt[i] = wait_verdict_r[i+1];
+        wait_accept_nxt[i]  = wait_accept_r[i+1];
+        wait_sec_nxt[i]     = wait_sec_r[i+1];
+        wait_ns_nxt[i]      = wait_ns_r[i+1];
+      end
+      wait_valid_nxt[WAIT_N-1] = 1'b0;
+    end
+
+    // new frame end
+    if (i_end_valid) begin
+      if (!open_nxt) begin
+        open_nxt        = 1'b1;
+        good_nxt        = i_end_good;
+        got_verdict_nxt = 1'b0;
+        ts_sec_nxt      = i_end_ts.sec[31:0];
+        ts_ns_nxt       = i_end_ts.ns;
+        new_head        = 1'b1;
+      end else begin
+        // set until a free slot takes the end
+        end_lost = 1'b1;
+        for (int i = 0; i < WAIT_N; i++) begin
+          if (end_lost && !wait_valid_nxt[i]) begin
+            wait_valid_nxt[i]   = 1'b1;
+            wait_good_nxt[i]    = i_end_good;
+            wait_verdict_nxt[i] = 1'b0;
+            wait_sec_nxt[i]     = i_end_ts.sec[31:0];
+            wait_ns_nxt[i]      = i_end_ts.ns;
+            end_lost            = 1'b0;
+          end
+        end
+      end
+    end
+
+    // a verdict belongs to the newest frame end
+    newest = '0;
+    for (int i = 0; i < WAIT_N; i++) begin
+      if (wait_valid_nxt[i]) newest = WAIT_AW'(i);
+    end
+    if (i_verdict_valid) begin
+      if (wait_valid_nxt == '0) begin
+        newest_verdict  = got_verdict_nxt;
+        got_verdict_nxt = 1'b1;
+        accept_nxt      = i_verdict_accept;
+      end else begin
+        newest_verdict           = wait_verdict_nxt[newest];
+        wait_verdict_nxt[newest] = 1'b1;
+        wait_accept_nxt[newest]  = i_verdict_accept;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r        <= 1'b0;
-      got_verdict_r <= 1'b0;
-      accept_r      <= 1'b0;
-      got_walk_r    <= 1'b0;
-      calc_done_r   <= 1'b0;
-      good_r        <= 1'b0;
-      abort_r       <= 1'b0;
-      subscribed_r  <= 1'b0;
+      open_r         <= 1'b0;
+      got_verdict_r  <= 1'b0;
+      accept_r       <= 1'b0;
+      got_walk_r     <= 1'b0;
+      calc_done_r    <= 1'b0;
+      good_r         <= 1'b0;
+      abort_r        <= 1'b0;
+      subscribed_r   <= 1'b0;
+      wait_valid_r   <= '0;
+      wait_good_r    <= '0;
+      wait_verdict_r <= '0;
+      wait_accept_r  <= '0;
     end else begin
-      if (close) open_r <= 1'b0;
+      open_r         <= open_nxt;
+      good_r         <= good_nxt;
+      got_verdict_r  <= got_verdict_nxt;
+      accept_r       <= accept_nxt;
+      wait_valid_r   <= wait_valid_nxt;
+      wait_good_r    <= wait_good_nxt;
+      wait_verdict_r <= wait_verdict_nxt;
+      wait_accept_r  <= wait_accept_nxt;
 
-      if (i_end_valid) begin
-        open_r        <= 1'b1;
-        got_verdict_r <= 1'b0;
-        got_walk_r    <= 1'b0;
-        calc_done_r   <= 1'b0;
-        good_r        <= i_end_good;
-        abort_r       <= 1'b0;
+      if (new_head) begin
+        got_walk_r  <= 1'b0;
+        calc_done_r <= 1'b0;
+        abort_r     <= 1'b0;
       end else begin
-        if (i_verdict_valid) begin
-          got_verdict_r <= 1'b1;
-          accept_r      <= i_verdict_accept;
-        end
         if (i_result.valid) begin
           got_walk_r   <= 1'b1;
           subscribed_r <= i_result.subscribed;
@@ -136,6 +253,14 @@ module tbr_gsub_pend
         calc_done_r <= got_walk_r && !i_result.valid;
       end
     end
+  end
+
+  // time stamps only matter while their record is valid
+  always_ff @(posedge i_clk) begin
+    ts_sec_r   <= ts_sec_nxt;
+    ts_ns_r    <= ts_ns_nxt;
+    wait_sec_r <= wait_sec_nxt;
+    wait_ns_r  <= wait_ns_nxt;
   end
 
   assign o_op = '{
@@ -156,17 +281,21 @@ module tbr_gsub_pend
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // one frame per port is pending at a time
-  a_one_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> !open_r || close);
+  // the port spaces frame ends so that the waiting records never run out
+  a_wait_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !end_lost);
+
+  a_wait_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wait_valid_r != '0) |-> open_r && ((wait_valid_r & (wait_valid_r + 1'b1)) == '0));
 
   a_verdict_for_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_verdict_valid |-> open_r && !got_verdict_r);
+    i_verdict_valid |-> (open_r || wait_valid_r != '0) && !newest_verdict);
 
   a_result_for_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_result.valid |-> open_r && !got_walk_r);
+    i_result.valid |-> open_r && !got_walk_r && !new_head);
 
   // a request is held until granted unless a commit aborts it
   a_req_held :

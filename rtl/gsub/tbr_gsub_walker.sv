@@ -29,7 +29,9 @@ module tbr_gsub_walker
     input logic             i_busy,
     input logic [SUB_W-1:0] i_busy_sub,
 
+    // the result is held until the pending frame can take it
     output walk_result_t o_result,
+    input  logic         i_result_ready,
 
     // a frame start found the input buffer full
     output logic o_start_lost
@@ -66,7 +68,6 @@ module tbr_gsub_walker
   inbuf_entry_t             head;
   logic                     head_valid;
   logic                     pop;
-  logic         [LEN_W-1:0] end_len_r;
   logic                     cls_valid_r;
   logic                     cls_sub_valid_r;
   logic         [SUB_W-1:0] cls_sub_r;
@@ -81,7 +82,6 @@ module tbr_gsub_walker
       .o_head         (head),
       .o_head_valid   (head_valid),
       .i_pop          (pop),
-      .o_end_len      (end_len_r),
       .o_start_lost   (o_start_lost),
       .o_cls_valid    (cls_valid_r),
       .o_cls_sub_valid(cls_sub_valid_r),
@@ -357,8 +357,10 @@ module tbr_gsub_walker
         end
       end
     end else if (state_r == W_FIN) begin
-      state_nxt      = W_IDLE;
-      subscribed_nxt = 1'b0;
+      if (i_result_ready) begin
+        state_nxt      = W_IDLE;
+        subscribed_nxt = 1'b0;
+      end
     end else if (head_valid && head.sof && bi_r == 2'd0 && off_r != '0) begin
       // a frame start inside a frame: the old frame lost its end
       state_nxt      = W_IDLE;
@@ -618,6 +620,27 @@ module tbr_gsub_walker
   assign pop       = (consume && word_last_byte) || pop_word;
   assign o_cfg_sub = cls_sub_r;
 
+  // ===========================================================================
+  // Frame length from the words taken
+  // ===========================================================================
+
+  // Count the length here rather than at the buffer input, because end words
+  // of later frames can reach the buffer before the walk of this one ends.
+  logic [LEN_W-1:0] frame_len_r;
+  logic [LEN_W-1:0] len_base;
+  logic [  LEN_W:0] len_sum;
+
+  assign len_base = head.sof ? '0 : frame_len_r;
+  assign len_sum  = {1'b0, len_base} + (LEN_W + 1)'(head.nbytes);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_len_r <= '0;
+    end else if (pop) begin
+      frame_len_r <= len_sum[LEN_W] ? '1 : len_sum[LEN_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= W_IDLE;
@@ -699,12 +722,15 @@ module tbr_gsub_walker
   // ===========================================================================
 
   outcome_e outcome;
+  logic     result_send;
+
+  assign result_send = (state_r == W_FIN) && i_result_ready;
 
   always_comb begin
     if (abort_r) outcome = OUT_ABORT;
     else if (overrun_r) outcome = OUT_OVERRUN;
     else if (!pdu_ok_r) outcome = bad_r ? OUT_MALFORMED : OUT_CUT;
-    else if (pdu_end_fcs > {2'b00, end_len_r}) outcome = OUT_CUT;
+    else if (pdu_end_fcs > {2'b00, frame_len_r}) outcome = OUT_CUT;
     else if (bad_r) outcome = OUT_MALFORMED;
     else if (done_r) outcome = OUT_GOOD;
     else outcome = OUT_CUT;
@@ -714,12 +740,12 @@ module tbr_gsub_walker
     if (!i_rst_n) begin
       o_result.valid <= 1'b0;
     end else begin
-      o_result.valid <= (state_r == W_FIN);
+      o_result.valid <= result_send;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_FIN) begin
+    if (result_send) begin
       o_result.subscribed <= subscribed_r;
       o_result.sub        <= sub_r;
       o_result.outcome    <= outcome;

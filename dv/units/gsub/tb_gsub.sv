@@ -845,6 +845,7 @@ module tb_gsub;
       "race":     test_race();
       "snapshot": test_snapshot();
       "burst":    test_burst();
+      "lag":      test_lag();
       default:    fail({"unknown test ", test});
     endcase
 

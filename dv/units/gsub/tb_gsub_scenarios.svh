@@ -709,3 +709,49 @@ task automatic test_burst();
   send(1, good, 3);
   final_checks();
 endtask
+
+// ---------------------------------------------------------------------------
+// Walk results behind later frame ends
+// ---------------------------------------------------------------------------
+
+// Each round sends a good frame whose last 24 words come back to back, so
+// its walk ends about 100 cycles after its end word, and then two short frames
+// whose ends follow every 32 cycles, the closest the port allows. Both later
+// frame ends and their verdicts arrive before the walk result of the first
+// frame, which must still be committed with its own verdict and time stamp.
+// Port A feeds subscription 3 and port B subscription 5, so the order of
+// commits of the two ports does not matter.
+task automatic test_lag();
+  int goods [$];
+  int shorts[$];
+  int sub_of[PORT_N];
+  for (int f = 0; f < GSUB_FRAME_N; f++) begin
+    if (rec_cfg(f) != GSUB_C_BASIC) continue;
+    if (rec_outcome(f) == 0 && rec_sub_valid(f) && rec_len(f) <= 146) goods.push_back(f);
+    if (rec_len(f) < 64) shorts.push_back(f);
+  end
+  if (goods.size() == 0 || shorts.size() == 0) begin
+    fail("no good frame or no short frame of the basic configuration");
+    return;
+  end
+
+  sub_of[0] = 3;
+  sub_of[1] = 5;
+  configure(3, GSUB_C_BASIC);
+  configure(5, GSUB_C_BASIC);
+  for (int round = 0; round < 16; round++) begin
+    int good;
+    int first;
+    int second;
+    good   = goods[round%goods.size()];
+    first  = shorts[round%shorts.size()];
+    second = shorts[(round+1)%shorts.size()];
+    for (int p = 0; p < PORT_N; p++) begin
+      send(p, good, sub_of[p], 1'b1, -1, -1, -1, 0, 0, 1'b0, 0, 33 - frame_words(first), 24);
+      send(p, first, sub_of[p], 1'b1, -1, -1, -1, 1, 0, 1'b0, 0, 33 - frame_words(second));
+      send(p, second, sub_of[p], 1'b1, -1, -1, -1, 1);
+    end
+    wait_ports_idle();
+  end
+  final_checks();
+endtask

@@ -79,6 +79,7 @@ module tb_gsub_walker;
   logic                        busy;
   logic         [   SUB_W-1:0] busy_sub;
   walk_result_t                result;
+  logic                        result_ready = 1'b1;
   logic                        start_lost;
 
   always #(CLK_NS / 2.0) i_clk = ~i_clk;
@@ -99,6 +100,7 @@ module tb_gsub_walker;
       .i_busy         (busy),
       .i_busy_sub     (busy_sub),
       .o_result       (result),
+      .i_result_ready (result_ready),
       .o_start_lost   (start_lost)
   );
 
@@ -107,6 +109,7 @@ module tb_gsub_walker;
   // ===========================================================================
 
   int     deny_pct = 0;
+  int     hold_pct = 0;
   int     checks = 0;
   int     errors = 0;
   longint cycle = 0;
@@ -126,6 +129,9 @@ module tb_gsub_walker;
   always @(posedge i_clk) allow_r <= ($urandom_range(99) >= deny_pct);
 
   assign mem_gnt = mem_req && allow_r;
+
+  // results held back at random while hold_pct is set
+  always @(posedge i_clk) result_ready <= (hold_pct == 0) || ($urandom_range(99) >= hold_pct);
 
   always @(posedge i_clk) begin
     if (mem_req && mem_gnt) begin
@@ -317,14 +323,17 @@ module tb_gsub_walker;
     end
     drain();
 
-    // every frame again with member fetches refused half the time and minimum gaps
+    // every frame again with member fetches refused and results held back half
+    // the time, and minimum gaps
     deny_pct = 50;
+    hold_pct = 50;
     for (int f = 0; f < GSUB_FRAME_N; f++) begin
       send_frame(f, 0, 0, -1);
       idle(80 + $urandom_range(20));
     end
     drain();
     deny_pct = 0;
+    hold_pct = 0;
 
     // a burst of INBUF_N back-to-back words is absorbed, a frame of the
     // sparse configuration sent back to back overruns
