@@ -25,9 +25,9 @@ The memories are chosen by their readers. The member positions (128 x 32 x
 16 bits) are read one word of four members at a time by both walkers and are
 held in RAM (``tbr_ram_1r1w``, 1,024 x 64). The last stNum and sqNum (128 x
 64 bits) are read once per commit and are held in RAM (128 x 64). The timer
-wheel (256 x 128 bits) is a RAM. The deadlines (128 x 32 bits) and the event
-queue (32 x 106 bits) are ``tbr_ram_1r1w`` arrays small enough to stay in
-flops. The scalar configuration of every subscription (enable, tags, member
+wheel (256 x 128 bits) is a RAM. The deadlines (128 x 32 bits), the event
+queue (32 x 106 bits) and the input buffer of each walker (32 x 38 bits) are
+``tbr_ram_1r1w`` arrays small enough to stay in flops. The scalar configuration of every subscription (enable, tags, member
 count), the dataset bits, the quality and two flags per subscription (state
 known, deadline scheduled) are reset flops, because both walkers and the
 pipeline read them in the same cycle and the outputs need them in flops.

@@ -29,12 +29,13 @@ module tbr_gsub_inbuf
     output logic [SUB_W-1:0] o_cls_sub
 );
 
-  inbuf_entry_t                store_r       [INBUF_N];
   logic         [INBUF_AW-1:0] wr_ptr_r;
   logic         [INBUF_AW-1:0] rd_ptr_r;
   logic         [INBUF_AW-1:0] store_count_r;
-  inbuf_entry_t                head_r;
   logic                        head_valid_r;
+  logic                        head_stored_r;
+  inbuf_entry_t                bypass_r;
+  inbuf_entry_t                store_head;
   logic         [  INBUF_AW:0] count_r;
   logic                        in_frame_r;
   logic                        in_overrun_r;
@@ -74,10 +75,11 @@ module tbr_gsub_inbuf
   // Head register and the store behind it
   // ===========================================================================
 
-  // The walker reads the head from a flop. A word goes straight to the head
-  // when the store is empty and the head is free this cycle, so an idle
-  // buffer adds no cycle. The store has INBUF_N entries for a plain pointer
-  // wrap, but the count limit leaves at most INBUF_N - 1 of them in use.
+  // The head is the read register of the store or, when the store is empty
+  // and the head is free, a bypass register, so an idle buffer adds no cycle
+  // and the walker reads the head from a flop either way. The store has
+  // INBUF_N entries for a plain pointer wrap, but the count limit leaves at
+  // most INBUF_N - 1 of them in use.
   assign take = !head_valid_r || i_pop;
   assign store_empty = (store_count_r == '0);
   assign load = take && !store_empty;
@@ -90,6 +92,7 @@ module tbr_gsub_inbuf
       rd_ptr_r        <= '0;
       store_count_r   <= '0;
       head_valid_r    <= 1'b0;
+      head_stored_r   <= 1'b0;
       count_r         <= '0;
       in_frame_r      <= 1'b0;
       in_overrun_r    <= 1'b0;
@@ -101,7 +104,10 @@ module tbr_gsub_inbuf
       if (store_write) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (load) rd_ptr_r <= rd_ptr_r + 1'b1;
       store_count_r <= store_count_r + INBUF_AW'(store_write) - INBUF_AW'(load);
-      if (take) head_valid_r <= load || bypass;
+      if (take) begin
+        head_valid_r  <= load || bypass;
+        head_stored_r <= load;
+      end
       count_r <= count_r + (INBUF_AW + 1)'(write) - (INBUF_AW + 1)'(i_pop);
       o_start_lost <= accept && i_word.sof && !room;
 
@@ -121,13 +127,24 @@ module tbr_gsub_inbuf
     end
   end
 
+  tbr_ram_1r1w #(
+      .DEPTH(INBUF_N),
+      .WIDTH($bits(inbuf_entry_t))
+  ) u_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (store_write),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(entry),
+      .i_rd_en  (load),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(store_head)
+  );
+
   always_ff @(posedge i_clk) begin
-    if (store_write) store_r[wr_ptr_r] <= entry;
-    if (load) head_r <= store_r[rd_ptr_r];
-    else if (bypass) head_r <= entry;
+    if (bypass) bypass_r <= entry;
   end
 
-  assign o_head       = head_r;
+  assign o_head       = head_stored_r ? store_head : bypass_r;
   assign o_head_valid = head_valid_r;
 
   // ===========================================================================
