@@ -181,11 +181,21 @@ module tbr_gsub_wheel
   logic             req_take;
   logic             scan_end;
 
+  // Lowest set bit in a tree of SUB_W levels. Pairs are merged in place, and
+  // node k is written only after both of its children have been read.
   always_comb begin
-    first_set = '0;
-    for (int bit_idx = SUB_N - 1; bit_idx >= 0; bit_idx--) begin
-      if (todo_r[bit_idx]) first_set = SUB_W'(bit_idx);
+    logic [SUB_N-1:0] node_any;
+    logic [SUB_W-1:0] node_index[SUB_N];
+    node_any = todo_r;
+    for (int node = 0; node < SUB_N; node++) node_index[node] = '0;
+    for (int level = 0; level < SUB_W; level++) begin
+      for (int node = 0; node < (SUB_N >> (level + 1)); node++) begin
+        node_index[node] = node_any[2*node] ? node_index[2*node]
+                                             : (node_index[2*node+1] | SUB_W'(1 << level));
+        node_any[node] = node_any[2*node] || node_any[2*node+1];
+      end
     end
+    first_set = node_index[0];
   end
 
   assign visit_start = init_done && (state_r == SC_IDLE) && (pending_r != '0);
