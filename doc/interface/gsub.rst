@@ -27,10 +27,11 @@ held in RAM (``tbr_ram_1r1w``, 1,024 x 64). The last stNum and sqNum (128 x
 64 bits) are read once per commit and are held in RAM (128 x 64). The timer
 wheel (256 x 128 bits) is a RAM. The deadlines (128 x 32 bits), the event
 queue (32 x 106 bits) and the input buffer of each walker (32 x 38 bits) are
-``tbr_ram_1r1w`` arrays small enough to stay in flops. The scalar configuration of every subscription (enable, tags, member
-count), the dataset bits, the quality and two flags per subscription (state
-known, deadline scheduled) are reset flops, because both walkers and the
-pipeline read them in the same cycle and the outputs need them in flops.
+``tbr_ram_1r1w`` arrays small enough to stay in flops. The scalar
+configuration of every subscription (enable, tags, member count), the dataset
+bits, the quality and two flags per subscription (state known, deadline
+scheduled) are reset flops, because both walkers and the pipeline read them in
+the same cycle and the outputs need them in flops.
 
 Ports
 ~~~~~
@@ -531,9 +532,9 @@ frame end of its port after its own, which at the port's spacing of frame ends
 is at least 128 cycles after its end word. An assertion checks this. A burst
 of the port (at most 18 words) leaves the walker at most 18 words behind at an
 end word, and a GOOSE PDU takes it about 4 to 5 cycles per word, so its walk
-ends about 90 cycles after the end word at the latest. This bound holds for
-PDUs as publishers build them and was not proved for PDUs full of empty nested
-elements, whose closes cost one cycle each. Test ``gsub_lag`` of ``make test``
+ends about 90 cycles after the end word. This estimate was not proved for
+every PDU. A PDU full of empty nested elements takes longer, because every
+element close costs a cycle of its own. Test ``gsub_lag`` of ``make test``
 sends frames with up to 25 words in the input buffer at their end word, whose
 walks end up to 102 cycles after it, behind the ends and verdicts of two
 later frames, and the supervision state, events and counters match the
