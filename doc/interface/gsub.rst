@@ -4,7 +4,7 @@ Subscription supervision (``tbr_gsub``)
 ``tbr_gsub`` supervises 128 GOOSE subscriptions. Each receive port has its own
 BER walker, because frames of both LANs overlap in time and only the
 duplicate-discard verdict decides which copy counts. A walker takes the
-port's receive stream through an 8-word input buffer, one byte per cycle,
+port's receive stream through a 32-word input buffer, one byte per cycle,
 follows the tag path of the subscription that classification reported, and
 extracts timeAllowedtoLive, stNum, sqNum and up to 32 boolean members. Its
 result waits for the frame's verdict. A frame whose verdict has
@@ -25,12 +25,13 @@ The memories are chosen by their readers. The member positions (128 x 32 x
 16 bits) are read one word of four members at a time by both walkers and are
 held in RAM (``tbr_ram_1r1w``, 1,024 x 64). The last stNum and sqNum (128 x
 64 bits) are read once per commit and are held in RAM (128 x 64). The timer
-wheel (256 x 128 bits) is a RAM. The deadlines (128 x 32 bits) and the event
-queue (32 x 106 bits) are ``tbr_ram_1r1w`` arrays small enough to stay in
-flops. The scalar configuration of every subscription (enable, tags, member
-count), the dataset bits, the quality and two flags per subscription (state
-known, deadline scheduled) are reset flops, because both walkers and the
-pipeline read them in the same cycle and the outputs need them in flops.
+wheel (256 x 128 bits) is a RAM. The deadlines (128 x 32 bits), the event
+queue (32 x 106 bits) and the input buffer of each walker (32 x 38 bits) are
+``tbr_ram_1r1w`` arrays small enough to stay in flops. The scalar
+configuration of every subscription (enable, tags, member count), the dataset
+bits, the quality and two flags per subscription (state known, deadline
+scheduled) are reset flops, because both walkers and the pipeline read them in
+the same cycle and the outputs need them in flops.
 
 Ports
 ~~~~~
@@ -478,13 +479,31 @@ A frame that is cut off is counted as cut off whatever its contents, because
 the bytes after the cut are the FCS. The bytes after the PDU (padding, PRP
 trailer, FCS) are not parsed.
 
-The input buffer holds 8 words. The walker takes one byte per cycle while it
+The input buffer holds 32 words. The walker takes one byte per cycle while it
 parses and one whole word per cycle once it has left the PDU or the frame is
 not walked, so it keeps up with the port's average of one word per 18 cycles.
-From an empty buffer it absorbs a burst of 8 back-to-back words. A word of a
-frame that finds 7 words in the buffer is dropped, the frame's outcome is
-overrun, and every further word of the frame but its end word is dropped. The
-end word always has room.
+A word of a frame that finds 31 words in the buffer is dropped, the frame's
+outcome is overrun, and every further word of the frame but its end word is
+dropped. The end word always has room. The walker reads the head word from a
+register, and a word that arrives at an empty buffer is at the head in the
+next cycle.
+
+A port delivers words back to back only when its receive FIFO releases a
+backlog, which builds up behind the end-record and start-word spacing of
+``tbr_gmii_rx`` when frames or gaps are shorter than the standard allows. Such
+a burst holds at most 18 words, the 16 of the receive FIFO and those that
+arrive while it drains. The input buffer takes 31 back-to-back words even when
+the walker takes none of them. Between bursts the walker spends one cycle per
+byte it parses, one per element it closes and a few per frame, which is far
+less than the frame's time on the wire (4.6 cycles per byte). The walker
+therefore keeps up with every stream that the port delivers, down to frames of
+one byte with no preamble and a gap of one byte (a frame every 24 ns, about
+41.7 million frames per second). With such traffic the receive FIFO of
+``tbr_gmii_rx`` is the limit, as its section "Latencies" describes. Test
+``sub_start_lost`` of ``make test`` sends, on both ports, bursts of 30 frames
+of one to eight bytes with no preamble and a gap of one byte, each burst
+followed at once by a subscribed frame. No frame start is lost, and the
+supervision state, events and counters match the reference model.
 
 A frame whose start word is dropped never reaches the walker as a frame. It
 gets no subscription and no outcome, so neither ``CNT_OVERRUN`` nor any other
@@ -503,6 +522,23 @@ frame-end status is good. A frame without ``sub_accept``, with a bad status,
 without a subscription or with the outcome aborted has no effect and is not
 counted. A taken frame with outcome malformed, cut off or overrun changes no
 state and increments its counter.
+
+The walk of a frame can end after the end words of later frames of its port,
+when its words came back to back. The frame-end records and verdicts of up to
+three later frames wait in order behind the pending frame, and the walker
+holds its next result until the pending frame has entered the commit pipeline
+or been dropped. The walk of a frame must therefore end before the fourth
+frame end of its port after its own, which at the port's spacing of frame ends
+is at least 128 cycles after its end word. An assertion checks this. A burst
+of the port (at most 18 words) leaves the walker at most 18 words behind at an
+end word, and a GOOSE PDU takes it about 4 to 5 cycles per word, so its walk
+ends about 90 cycles after the end word. This estimate was not proved for
+every PDU. A PDU full of empty nested elements takes longer, because every
+element close costs a cycle of its own. Test ``gsub_lag`` of ``make test``
+sends frames with up to 25 words in the input buffer at their end word, whose
+walks end up to 102 cycles after it, behind the ends and verdicts of two
+later frames, and the supervision state, events and counters match the
+reference model.
 
 A taken frame with outcome good is compared with the last committed stNum
 (S) and sqNum (Q) of the subscription. The rules follow the definitions of

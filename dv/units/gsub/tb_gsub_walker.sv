@@ -79,6 +79,7 @@ module tb_gsub_walker;
   logic                        busy;
   logic         [   SUB_W-1:0] busy_sub;
   walk_result_t                result;
+  logic                        result_ready = 1'b1;
   logic                        start_lost;
 
   always #(CLK_NS / 2.0) i_clk = ~i_clk;
@@ -99,6 +100,7 @@ module tb_gsub_walker;
       .i_busy         (busy),
       .i_busy_sub     (busy_sub),
       .o_result       (result),
+      .i_result_ready (result_ready),
       .o_start_lost   (start_lost)
   );
 
@@ -107,6 +109,7 @@ module tb_gsub_walker;
   // ===========================================================================
 
   int     deny_pct = 0;
+  int     hold_pct = 0;
   int     checks = 0;
   int     errors = 0;
   longint cycle = 0;
@@ -126,6 +129,9 @@ module tb_gsub_walker;
   always @(posedge i_clk) allow_r <= ($urandom_range(99) >= deny_pct);
 
   assign mem_gnt = mem_req && allow_r;
+
+  // results held back at random while hold_pct is set
+  always @(posedge i_clk) result_ready <= (hold_pct == 0) || ($urandom_range(99) >= hold_pct);
 
   always @(posedge i_clk) begin
     if (mem_req && mem_gnt) begin
@@ -317,20 +323,24 @@ module tb_gsub_walker;
     end
     drain();
 
-    // every frame again with member fetches refused half the time and minimum gaps
+    // every frame again with member fetches refused and results held back half
+    // the time, and minimum gaps
     deny_pct = 50;
+    hold_pct = 50;
     for (int f = 0; f < GSUB_FRAME_N; f++) begin
       send_frame(f, 0, 0, -1);
       idle(80 + $urandom_range(20));
     end
     drain();
     deny_pct = 0;
+    hold_pct = 0;
 
-    // a burst of 8 back-to-back words is absorbed, a longer one overruns
+    // a burst of INBUF_N back-to-back words is absorbed, a frame of the
+    // sparse configuration sent back to back overruns
     for (int f = 0; f < 6; f++) begin
-      send_burst(f, 8);
+      send_burst(f, INBUF_N);
       idle(92);
-      send_frame(f, 3, 1, -1);
+      send_frame(sparse_frame(f), 3, 1, -1);
       idle(92);
     end
     drain();
@@ -374,6 +384,16 @@ module tb_gsub_walker;
     else $display("RESULT: FAIL checks=%0d errors=%0d", checks, errors);
     $finish;
   end
+
+  // the k-th frame of the sparse configuration, counted from 0 with wrap
+  function automatic int sparse_frame(int k);
+    int found[$];
+    for (int f = 0; f < GSUB_FRAME_N; f++) begin
+      if (rec_cfg(f) == GSUB_C_SPARSE && rec_len(f) > 4 * (2 * INBUF_N + 8)) found.push_back(f);
+    end
+    if (found.size() == 0) $fatal(1, "no frame of the sparse configuration long enough");
+    return found[k%found.size()];
+  endfunction
 
   // first n words back to back, the rest at the word rate
   task automatic send_burst(int f, int n);
