@@ -33,6 +33,11 @@ module tbr_gmii_rx_core
 
   logic                           word_valid_r;
   fifo_word_t                     word_r;
+  logic                           word_tpid_r;
+  logic                           start_r;
+  logic       [    HDR_WORDS-1:0] slot_r;
+  logic       [    HDR_WORDS-1:0] slot_nxt;
+  logic       [   WORD_IDX_W-1:0] idx_after;
   logic                           close_pend_r;
   logic       [END_SPACING_W-1:0] gap_r;
   logic       [SOF_SPACING_W-1:0] sof_gap_r;
@@ -57,13 +62,32 @@ module tbr_gmii_rx_core
                       && (!head_sof || sof_clear);
   assign pop = i_rd_valid && o_rd_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) word_valid_r <= 1'b0;
-    else word_valid_r <= pop;
+  // The header word that a popped word fills is decoded as it is read, so
+  // the header mux and the header fire start from registers.
+  always_comb begin
+    for (int i = 0; i < HDR_WORDS; i++) begin
+      slot_nxt[i] = pop && (i_rd_data.sof ? (i == 0) : (idx_after == WORD_IDX_W'(i)));
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pop) word_r <= i_rd_data;
+    if (!i_rst_n) begin
+      word_valid_r <= 1'b0;
+      start_r      <= 1'b0;
+      slot_r       <= '0;
+    end else begin
+      word_valid_r <= pop;
+      start_r      <= pop && i_rd_data.sof;
+      slot_r       <= slot_nxt;
+    end
+  end
+
+  // the VLAN type test of bytes 12 and 13 is made as the word is read
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      word_r      <= i_rd_data;
+      word_tpid_r <= {i_rd_data.data[7:0], i_rd_data.data[15:8]} == TPID_VLAN;
+    end
   end
 
   // ===========================================================================
@@ -77,6 +101,7 @@ module tbr_gmii_rx_core
   logic [          31:0] hdr_word_r  [  HDR_WORDS];
   logic [          31:0] hist_r      [ HIST_WORDS];
   logic                  tag_r;
+  logic                  vlan_r;
 
   logic                  close_now;
   logic                  abort_fire;
@@ -97,13 +122,14 @@ module tbr_gmii_rx_core
   assign close_now  = i_rd_flush && open_r && !word_valid_r;
   assign abort_fire = close_pend_r && (gap_r == '0);
   assign word_fire  = word_valid_r;
-  assign start      = word_valid_r && word_r.sof;
+  assign start      = start_r;
   assign idx        = start ? '0 : idx_r;
+  assign idx_after  = !word_fire ? idx_r : (idx == 3'd7) ? idx : idx + 3'd1;
   assign len_nxt    = (start ? '0 : len_r) + LEN_W'(word_r.nbytes);
 
   always_comb begin
     for (int i = 0; i < HDR_WORDS; i++) begin
-      if (word_valid_r && (idx == WORD_IDX_W'(i))) hdr_word_nxt[i] = word_r.data;
+      if (slot_r[i]) hdr_word_nxt[i] = word_r.data;
       else if (start) hdr_word_nxt[i] = '0;
       else hdr_word_nxt[i] = hdr_word_r[i];
     end
@@ -115,16 +141,23 @@ module tbr_gmii_rx_core
     end
   end
 
-  assign vlan_tagged = ({hbyte[12], hbyte[13]} == TPID_VLAN);
-  assign hdr_fire = (word_fire && !(hdr_done_r && !start)
-                     && (((idx == 3'd4) && !vlan_tagged) || (idx == 3'd5) || word_r.eof))
-                  || (abort_fire && !hdr_done_r);
+  // Bytes 12 and 13 are tested from the word register or from vlan_r, which
+  // holds the test of the stored header word, never from the header mux.
+  always_comb begin
+    if (start) vlan_tagged = 1'b0;
+    else if (slot_r[3]) vlan_tagged = word_tpid_r;
+    else vlan_tagged = vlan_r;
+  end
+
+  assign hdr_fire = (word_fire && !(hdr_done_r && !start) && word_r.eof)
+                  || (!hdr_done_r && ((slot_r[4] && !vlan_tagged) || slot_r[5] || abort_fire));
   assign end_fire = (word_fire && word_r.eof) || abort_fire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r       <= 1'b0;
       hdr_done_r   <= 1'b0;
+      vlan_r       <= 1'b0;
       close_pend_r <= 1'b0;
       gap_r        <= '0;
       sof_gap_r    <= '0;
@@ -132,6 +165,7 @@ module tbr_gmii_rx_core
       if (word_fire) begin
         open_r     <= !word_r.eof;
         hdr_done_r <= !word_r.eof && (hdr_fire || (hdr_done_r && !start));
+        vlan_r     <= vlan_tagged;
       end else if (close_now) begin
         open_r <= 1'b0;
       end
@@ -149,7 +183,7 @@ module tbr_gmii_rx_core
 
   always_ff @(posedge i_clk) begin
     if (word_fire) begin
-      idx_r      <= (idx == 3'd7) ? idx : idx + 3'd1;
+      idx_r      <= idx_after;
       len_r      <= len_nxt;
       hdr_word_r <= hdr_word_nxt;
       hist_r     <= '{word_r.data, hist_cur[0], hist_cur[1]};
@@ -336,6 +370,24 @@ module tbr_gmii_rx_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_word.valid && o_word.sof) |-> (since_hdr_r >= (SOF_SPACING_W + 1)'(SOF_SPACING)))
   else $error("LAN %h: start word too close to the previous header", LAN_ID);
+
+  // the decoded start and header slot follow the read stage
+  logic [HDR_WORDS-1:0] slot_expect;
+
+  always_comb begin
+    for (int i = 0; i < HDR_WORDS; i++) slot_expect[i] = word_valid_r && (idx == WORD_IDX_W'(i));
+  end
+
+  a_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r == (word_valid_r && word_r.sof));
+
+  a_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r == slot_expect);
+
+  // the held VLAN test follows the stored header word of an open frame
+  a_vlan_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r |-> (vlan_r == ({hdr_word_r[3][7:0], hdr_word_r[3][15:8]} == TPID_VLAN)));
 
   // a frame never exceeds the cut length
   a_length :
