@@ -73,29 +73,36 @@ module tbr_clk_time
   // ===========================================================================
 
   // All four wrap candidates are formed in parallel and the sign bits pick
-  // one, so the stage holds a single 33-bit addition.
+  // one, so the stage holds a single 33-bit addition. The seconds change is
+  // passed on decoded, one flag for each of +2, +1 and -1.
   logic        [    NS_W-1:0] ns_r;
-  logic signed [         2:0] sec_adj_r;
-  logic signed [NS_SUM_W-1:0] ns_cand     [4];
+  logic                       sec_up2_r;
+  logic                       sec_up1_r;
+  logic                       sec_down_r;
+  logic signed [NS_SUM_W-1:0] ns_cand      [4];
   logic        [    NS_W-1:0] ns_nxt;
-  logic signed [         2:0] sec_adj_nxt;
+  logic                       sec_up2_nxt;
+  logic                       sec_up1_nxt;
+  logic                       sec_down_nxt;
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
       ns_cand[k] = $signed({3'd0, ns_r}) + offset_r[k] + $signed({32'd0, frac_carry_r});
     end
+    sec_up2_nxt  = 1'b0;
+    sec_up1_nxt  = 1'b0;
+    sec_down_nxt = 1'b0;
     if (!ns_cand[3][NS_SUM_W-1]) begin
       ns_nxt      = ns_cand[3][NS_W-1:0];
-      sec_adj_nxt = 3'sd2;
+      sec_up2_nxt = 1'b1;
     end else if (!ns_cand[1][NS_SUM_W-1]) begin
       ns_nxt      = ns_cand[1][NS_W-1:0];
-      sec_adj_nxt = 3'sd1;
+      sec_up1_nxt = 1'b1;
     end else if (!ns_cand[0][NS_SUM_W-1]) begin
-      ns_nxt      = ns_cand[0][NS_W-1:0];
-      sec_adj_nxt = 3'sd0;
+      ns_nxt = ns_cand[0][NS_W-1:0];
     end else begin
-      ns_nxt      = ns_cand[2][NS_W-1:0];
-      sec_adj_nxt = -3'sd1;
+      ns_nxt       = ns_cand[2][NS_W-1:0];
+      sec_down_nxt = 1'b1;
     end
   end
 
@@ -105,16 +112,22 @@ module tbr_clk_time
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ns_r        <= '0;
-      sec_adj_r   <= '0;
+      sec_up2_r   <= 1'b0;
+      sec_up1_r   <= 1'b0;
+      sec_down_r  <= 1'b0;
       set_lo_go_r <= 1'b0;
       set_hi_go_r <= 1'b0;
     end else begin
       if (i_set_go) begin
-        ns_r      <= i_set_ns;
-        sec_adj_r <= '0;
+        ns_r       <= i_set_ns;
+        sec_up2_r  <= 1'b0;
+        sec_up1_r  <= 1'b0;
+        sec_down_r <= 1'b0;
       end else begin
-        ns_r      <= ns_nxt;
-        sec_adj_r <= sec_adj_nxt;
+        ns_r       <= ns_nxt;
+        sec_up2_r  <= sec_up2_nxt;
+        sec_up1_r  <= sec_up1_nxt;
+        sec_down_r <= sec_down_nxt;
       end
       set_lo_go_r <= i_set_go;
       set_hi_go_r <= set_lo_go_r;
@@ -129,9 +142,34 @@ module tbr_clk_time
   logic [SEC_HI_W-1:0] sec_hi_r;
   logic                sec_inc_r;
   logic                sec_dec_r;
-  logic [  SEC_LO_W:0] sec_lo_sum;
+  logic [SEC_LO_W-1:0] sec_lo_up2;
+  logic [SEC_LO_W-1:0] sec_lo_up1;
+  logic [SEC_LO_W-1:0] sec_lo_down;
+  logic [SEC_LO_W-1:0] sec_lo_nxt;
+  logic                sec_inc_nxt;
 
-  assign sec_lo_sum = {1'b0, sec_lo_r} + {1'b0, {(SEC_LO_W - 3) {sec_adj_r[2]}}, sec_adj_r};
+  // The three neighbours and their carries come from sec_lo_r alone, and the
+  // decoded flags only pick one of them. A sum with the signed change as an
+  // operand put the flags at the head of the carry chain.
+  assign sec_lo_up2  = sec_lo_r + SEC_LO_W'(2);
+  assign sec_lo_up1  = sec_lo_r + SEC_LO_W'(1);
+  assign sec_lo_down = sec_lo_r - SEC_LO_W'(1);
+
+  always_comb begin
+    if (sec_up2_r) begin
+      sec_lo_nxt  = sec_lo_up2;
+      sec_inc_nxt = sec_lo_r[SEC_LO_W-1:1] == '1;
+    end else if (sec_up1_r) begin
+      sec_lo_nxt  = sec_lo_up1;
+      sec_inc_nxt = sec_lo_r == '1;
+    end else if (sec_down_r) begin
+      sec_lo_nxt  = sec_lo_down;
+      sec_inc_nxt = 1'b0;
+    end else begin
+      sec_lo_nxt  = sec_lo_r;
+      sec_inc_nxt = 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,9 +183,9 @@ module tbr_clk_time
         sec_inc_r <= 1'b0;
         sec_dec_r <= 1'b0;
       end else begin
-        sec_lo_r  <= sec_lo_sum[SEC_LO_W-1:0];
-        sec_inc_r <= !sec_adj_r[2] && sec_lo_sum[SEC_LO_W];
-        sec_dec_r <= sec_adj_r[2] && !sec_lo_sum[SEC_LO_W];
+        sec_lo_r  <= sec_lo_nxt;
+        sec_inc_r <= sec_inc_nxt;
+        sec_dec_r <= sec_down_r && (sec_lo_r == '0);
       end
 
       if (set_hi_go_r) sec_hi_r <= i_set_sec[SEC_W-1:SEC_LO_W];
@@ -253,6 +291,12 @@ module tbr_clk_time
   a_ns_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !ns_cand[2][NS_SUM_W-1] && (ns_cand[3] < 33'sd1_000_000_000));
+
+  // at most one seconds change at a time
+  a_sec_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {sec_up2_r, sec_up1_r, sec_down_r}
+  ));
 
   // a set and a step never meet in the pipeline
   a_set_step :
