@@ -377,23 +377,40 @@ module tbr_regs_ring
     end
   end
 
+  // Outside a start word the keep decision is formed again with the word
+  // known not to start a frame, so that the incoming word and its end record
+  // meet the early pointer terms in a single AND-OR before the selection. A
+  // start word selects the idle distance whenever no frame is pending, kept
+  // or not, so the full keep decision is not needed there.
+  logic cont_cand;
+  logic cont_room_data;
+  logic cont_room_empty;
+  logic cont_to_host;
+  logic cont_express;
+  logic cont_keep;
+  logic sel_idle;
+
+  assign cont_cand = in_frame_r && cand_r;
+  assign cont_room_data = cont_cand && frames_ok && wr_fits;
+  assign cont_room_empty = cont_cand && frames_ok && wrote_r;
+
+  assign cont_to_host    = i_cls.valid ? i_cls.to_host
+                         : cls_seen_r ? cls_r.to_host : CLASS_MISS.to_host;
+  assign cont_express    = i_cls.valid ? i_cls.express
+                         : cls_seen_r ? cls_r.express : CLASS_MISS.express;
+  assign cont_keep       = good && cont_to_host && i_word.valid
+                           && (has_data ? cont_room_data : cont_room_empty)
+                           && (cont_express || wr_below);
+  assign sel_idle        = reject_now || (word_sof && !pend_r)
+                           || (!word_sof && end_now && in_frame_r && owner_r && !cont_keep);
+
   always_comb begin
-    wr_base_opt = wr_after;
-    wr_inc_nxt  = 1'b0;
-    if (word_write) begin
-      wr_base_opt = word_sof ? idle_after : wr_after;
-      wr_inc_nxt  = 1'b1;
-    end else if (word_sof && !pend_r) begin
-      wr_base_opt = idle_after;
+    for (int rel = 0; rel < RELEASE_N; rel++) begin
+      if (commit_go) wr_base_opt[rel] = end4_after[rel];
+      else if (sel_idle) wr_base_opt[rel] = idle_after[rel];
+      else wr_base_opt[rel] = wr_after[rel];
     end
-    if ((end_now && !keep && owner_now) || reject_now) begin
-      wr_base_opt = idle_after;
-      wr_inc_nxt  = 1'b0;
-    end
-    if (commit_go) begin
-      wr_base_opt = end4_after;
-      wr_inc_nxt  = 1'b0;
-    end
+    wr_inc_nxt    = word_write && !commit_go && !reject_now && !(end_now && !keep && owner_now);
     idle_used_opt = commit_go ? end4_after : idle_after;
   end
 
