@@ -310,8 +310,8 @@ task automatic test_mix_random();
   check(tx_check.pubs[0].stnum > 0 && tx_check.first_copies >= MIX_TRIP_PUBS,
         "stimulus: publications did not run");
 
-  // TX_FRAMES counts at the SFD and the model at the end of the frame, so
-  // stop the publications and let the last copy leave before the reads
+  // stop the publications and let the last copy leave, to avoid an SFD
+  // launched during the counter reads
   for (int pub = 0; pub < MIX_TRIP_PUBS + MIX_SOFT_PUBS; pub++) reg_write("PUB.DISABLE", pub);
   wait_ns(2.0 * 8.0 * (1538 + 12));
   check_tx_counters(mix_host_frames, 0);

@@ -10,6 +10,7 @@ task automatic run_tx_test(string name);
     "tx_stamp":        test_tx_stamp();
     "tx_wrap":         test_tx_wrap();
     "tx_resets":       test_tx_resets();
+    "tx_frames_sfd":   test_tx_frames_sfd();
     default:           run_tx2_test(name);
   endcase
 endtask
@@ -62,8 +63,8 @@ task automatic wait_tx_idle(real timeout_ns = 2000000.0);
 endtask
 
 task automatic check_tx_counters(int host_frames, int host_errors);
-  reg_expect("TX.TX_FRAMES_A", tx_check.frames[0] - tx_check.fragments[0]);
-  reg_expect("TX.TX_FRAMES_B", tx_check.frames[1] - tx_check.fragments[1]);
+  reg_expect("TX.TX_FRAMES_A", tx_check.sfds[0]);
+  reg_expect("TX.TX_FRAMES_B", tx_check.sfds[1]);
   reg_expect("TX.FRAGMENTS_A", tx_check.fragments[0]);
   reg_expect("TX.FRAGMENTS_B", tx_check.fragments[1]);
   reg_expect("TX.UNDERRUNS_A", 0);
@@ -301,5 +302,31 @@ task automatic test_tx_resets();
   check(tx_check.cuts[0] == 3 && tx_check.cuts[1] == 3, "frames not cut by the core reset");
   lans_up();
   send_host_pairs(4, 300);
+  check_tx_counters(4, 0);
+endtask
+
+// ===========================================================================
+// TX_FRAMES read while a frame is on the wire
+// ===========================================================================
+
+task automatic test_tx_frames_sfd();
+  logic [31:0] value;
+  lans_up();
+  for (int round = 0; round < 4; round++) begin
+    int port;
+    bit on_wire;
+    port = round % 2;
+    host_send(ethernet(HOST_MAC, node_mac(540 + round), 16'h88B5, 1500, 8'(round)), 2'(1 << port));
+    wait_tx_start(port);
+    wait_ns(2000.0);
+    reg_read(port == 0 ? "TX.TX_FRAMES_A" : "TX.TX_FRAMES_B", value);
+    on_wire = (port == 0 ? tx_a_if.tx_en : tx_b_if.tx_en) === 1'b1;
+    check(on_wire && tx_check.sfds[port] == round / 2 + 1, $sformatf(
+          "stimulus: LAN %0d frame %0d not on the wire during the read", port, round));
+    check(value == tx_check.sfds[port], $sformatf(
+          "LAN %0d: TX_FRAMES reads %0d with frame %0d on the wire, %0d SFDs launched", port, value,
+          round, tx_check.sfds[port]));
+    wait_tx_idle();
+  end
   check_tx_counters(4, 0);
 endtask

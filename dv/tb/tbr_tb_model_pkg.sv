@@ -1552,6 +1552,7 @@ package tbr_tb_model_pkg;
     int                  first_copies;
     int                  max_copy_index;
     int                  frames            [ 2];
+    int                  sfds              [ 2];
     int                  fragments         [ 2];
     int                  pub_frames        [ 2];
     int                  host_frames_seen  [ 2];
@@ -1712,9 +1713,15 @@ package tbr_tb_model_pkg;
       seq_user.delete();
       last_host_seq = '{-1, -1};
       frames        = '{0, 0};
+      sfds          = '{0, 0};
       fragments     = '{0, 0};
       pub_frames    = '{0, 0};
       foreach (pubs[index]) pubs[index] = new();
+    endfunction
+
+    // TX_FRAMES counts a frame once its SFD is launched, cut or not
+    virtual function void tx_sfd(gmii_tx_frame frame);
+      sfds[frame.port]++;
     endfunction
 
     virtual function void tx_frame(gmii_tx_frame frame);

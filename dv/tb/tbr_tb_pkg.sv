@@ -502,6 +502,10 @@ package tbr_tb_pkg;
 
   virtual class tx_listener;
     pure virtual function void tx_frame(gmii_tx_frame frame);
+
+    // the SFD of 'frame' was launched; the rest of the frame is still to come
+    virtual function void tx_sfd(gmii_tx_frame frame);
+    endfunction
   endclass
 
   class gmii_tx_monitor;
@@ -544,6 +548,7 @@ package tbr_tb_pkg;
           else if (vif.txd === 8'hD5 && frame.preamble > 0) begin
             after_sfd   = 1;
             frame.t_sfd = edge_time;
+            if (listener != null) listener.tx_sfd(frame);
           end else if (vif.txd === 8'h55) frame.preamble++;
           else begin
             fail($sformatf("LAN %0d: byte %02x in the preamble", port, vif.txd));
