@@ -7,6 +7,7 @@ task automatic run_rx2_test(string name);
     "rx_vlan_rule":   test_rx_vlan_rule();
     "rx_reboot_skew": test_rx_reboot_skew();
     "rx_time_steps":  test_rx_time_steps();
+    "ring_full":      test_ring_full();
     default:          run_sub2_test(name);
   endcase
 endtask
@@ -265,4 +266,158 @@ task automatic test_rx_time_steps();
   end
   $display("MEASURE rx_stamp_step_error_ns %0.3f ns (target 4)", scoreboard.worst_stamp_error_ns);
   check(scoreboard.stamps_checked >= 2 * ordinal, "stimulus: too few stamps compared");
+endtask
+
+// ===========================================================================
+// Both host rings filled to the last word with the host stalled
+// ===========================================================================
+
+localparam int RING_FULL_HEADROOM = 3001;
+localparam int RING_FRAME_WORDS_MIN = 16;
+localparam int RING_FRAME_WORDS_MAX = 384;
+
+int ring_ordinal[2];
+
+// Sends one frame whose end word brings the model's fill of its ring to
+// 'end_fill', and returns once the model has taken its end.
+task automatic ring_send(int port, int end_fill, bit express, bit prp, string tag, int preamble = 7,
+                         int ifg = 12);
+  gmii_rx_item        item;
+  bytes_t             data;
+  int                 words;
+  int                 length;
+  logic        [47:0] destination;
+
+  words = end_fill - model.ring_words[port] - 4;
+  if (words < RING_FRAME_WORDS_MIN || words > RING_FRAME_WORDS_MAX) begin
+    $fatal(1, "stimulus: ring %0d fill %0d cannot reach %0d with one frame", port,
+           model.ring_words[port], end_fill);
+  end
+  length      = 4 * words - (words == RING_FRAME_WORDS_MIN ? 0 : rng.range(0, 3));
+  destination = express ? EXPRESS_MAC : HOST_MAC;
+  if (prp) data = prp_frame(80 + port, 16'(ring_ordinal[port]), port, length, destination);
+  else data = plain_frame(80 + port, ring_ordinal[port], length, destination);
+  ring_ordinal[port]++;
+  item     = make_item(data, tag, preamble);
+  item.ifg = ifg;
+  rx_driver[port].push(item);
+  wait_item_done(item);
+endtask
+
+// Fills a ring with large frames up to one frame short of 'end_fill'. With
+// 'shadow' set, a normal frame of as many words goes ahead of each one.
+task automatic ring_fill(int port, int end_fill, bit express, bit prp, bit shadow = 0);
+  forever begin
+    int remaining;
+    int step;
+    remaining = end_fill - model.ring_words[port] - 4;
+    if (remaining <= RING_FRAME_WORDS_MAX) break;
+    step = remaining - 24 < RING_FRAME_WORDS_MAX ? remaining - 24 : RING_FRAME_WORDS_MAX;
+    if (shadow) ring_expect_drop(port, model.ring_words[port] + 4 + step, 0, prp, 0);
+    ring_send(port, model.ring_words[port] + 4 + step, express, prp, "fill");
+  end
+endtask
+
+// a frame the model must drop, for room or above the headroom
+task automatic ring_expect_drop(int port, int end_fill, bit express, bit prp, bit room,
+                                int preamble = 7);
+  longint previous;
+  string  name;
+  name   = room ? "HOST_DROP_ROOM" : "HOST_DROP_HEADROOM";
+  previous = model.counted(name, port);
+  ring_send(port, end_fill, express, prp, room ? "no room" : "above headroom", preamble);
+  check(model.counted(name, port) == previous + 1, $sformatf(
+        "stimulus: ring %0d frame to fill %0d not counted as %s by the model", port, end_fill, name));
+endtask
+
+// a frame the model must keep
+task automatic ring_expect_keep(int port, int end_fill, bit express, bit prp, int ifg = 12);
+  int frames;
+  frames = model.ring_frames[port];
+  ring_send(port, end_fill, express, prp, "exact", 7, ifg);
+  check(model.ring_frames[port] == frames + 1, $sformatf(
+        "stimulus: ring %0d frame to fill %0d not kept by the model", port, end_fill));
+endtask
+
+task automatic ring_check_status(string when);
+  logic [31:0] status;
+  for (int port = 0; port < 2; port++) begin
+    reg_read(port == 0 ? "RING_STATUS_A" : "RING_STATUS_B", status);
+    check(status[12:0] == model.ring_words[port], $sformatf(
+          "%s: ring %0d fill %0d, model %0d", when, port, status[12:0], model.ring_words[port]));
+    check(status[24:16] == model.ring_frames[port], $sformatf(
+          "%s: ring %0d frames %0d, model %0d", when, port, status[24:16],
+          model.ring_frames[port]));
+  end
+endtask
+
+task automatic test_ring_full();
+  logic [31:0] status;
+
+  cls_write_entry(CLS_TABLE_CLASS, 3, {EXPRESS_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 1, 1,
+                  3'd6);
+  set_headroom(RING_FULL_HEADROOM);
+  host_sink.hold  = 1;
+  model.host_held = 1;
+  wait_ns(100.0);
+
+  fork
+    // ring A, plain frames: one word over the headroom, then exactly on it;
+    // express frames with a normal twin of the same length above the
+    // headroom, one word over the ring, then exactly full; the next frame
+    // follows the full one after one idle byte and no preamble
+    begin
+      ring_fill(0, RING_FULL_HEADROOM + 1, 0, 0);
+      ring_expect_drop(0, RING_FULL_HEADROOM + 1, 0, 0, 0);
+      ring_expect_keep(0, RING_FULL_HEADROOM, 0, 0);
+      ring_expect_drop(0, model.ring_words[0] + 4 + RING_FRAME_WORDS_MIN, 0, 0, 0);
+      ring_fill(0, RING_WORDS + 1, 1, 0, 1);
+      ring_expect_drop(0, RING_WORDS + 1, 1, 0, 1);
+      ring_expect_drop(0, RING_WORDS, 0, 0, 0);
+      ring_expect_keep(0, RING_WORDS, 1, 0, 1);
+      ring_expect_drop(0, model.ring_words[0] + 4 + RING_FRAME_WORDS_MIN, 0, 0, 1, 0);
+      ring_expect_drop(0, model.ring_words[0] + 4 + RING_FRAME_WORDS_MIN, 1, 0, 1);
+    end
+
+    // ring B, PRP frames of one node: exactly on the headroom, express up to
+    // exactly full, then frames that do not fit
+    begin
+      ring_fill(1, RING_FULL_HEADROOM, 0, 1);
+      ring_expect_keep(1, RING_FULL_HEADROOM, 0, 1);
+      ring_fill(1, RING_WORDS, 1, 1);
+      ring_expect_keep(1, RING_WORDS, 1, 1, 1);
+      ring_expect_drop(1, model.ring_words[1] + 4 + RING_FRAME_WORDS_MIN, 1, 1, 1, 0);
+      ring_expect_drop(1, model.ring_words[1] + 4 + RING_FRAME_WORDS_MAX, 0, 1, 1);
+    end
+  join
+  wait_ns(500.0);
+
+  check(model.ring_words[0] == RING_WORDS - 1, $sformatf(
+        "stimulus: ring A model fill %0d after the full frame", model.ring_words[0]));
+  ring_check_status("host stalled");
+  reg_read("IRQ_STATUS", status);
+  check(status[1:0] == 2'b11, $sformatf("IRQ_STATUS %08x, RX_AVAIL and RX_DROP expected", status));
+  check(scoreboard.matched == 0 && host_sink.packets == 0, $sformatf(
+        "%0d host packets while tready was low", host_sink.packets));
+
+  // the host takes every kept frame in verdict order
+  host_sink.hold  = 0;
+  model.host_held = 0;
+  drain();
+  ring_check_status("after the drain");
+  reg_write("IRQ_STATUS", 32'h2);
+  reg_read("IRQ_STATUS", status);
+  check(status[1:0] == 2'b00, $sformatf("IRQ_STATUS %08x after clearing RX_DROP", status));
+
+  // both rings take frames again after their wrap
+  for (int index = 0; index < 6; index++) begin
+    bytes_t plain_data;
+    bytes_t prp_data;
+    plain_data = plain_frame(82, index, rng.range(64, 600), index % 2 ? EXPRESS_MAC : HOST_MAC);
+    prp_data   = prp_frame(81, 16'(ring_ordinal[1] + index), 1, rng.range(64, 600));
+    void'(rx_driver[0].queue_frame(plain_data, 7, 12, "after wrap"));
+    void'(rx_driver[1].queue_frame(prp_data, 7, 12, "after wrap"));
+  end
+  drain();
+  ring_check_status("after the wrap");
 endtask
