@@ -8,6 +8,7 @@ task automatic run_rx2_test(string name);
     "rx_reboot_skew": test_rx_reboot_skew();
     "rx_time_steps":  test_rx_time_steps();
     "ring_full":      test_ring_full();
+    "rx_irq":         test_rx_irq();
     default:          run_sub2_test(name);
   endcase
 endtask
@@ -420,4 +421,96 @@ task automatic test_ring_full();
   end
   drain();
   ring_check_status("after the wrap");
+endtask
+
+// ===========================================================================
+// Interrupt of the receive rings: RX_AVAIL level, RX_DROP sticky
+// ===========================================================================
+
+// o_irq and the two ring bits of IRQ_STATUS against the model
+task automatic check_rx_irq(logic [1:0] enable, bit dropped, string when);
+  logic [1:0] want_status;
+  logic       want_irq;
+  repeat (4) @(posedge core_clk);
+  want_status = {dropped, model.ring_frames[0] > 0 || model.ring_frames[1] > 0};
+  want_irq    = |(want_status & enable);
+  check(irq === want_irq, $sformatf(
+        "o_irq %0b %s, IRQ_STATUS model %02b, IRQ_ENABLE %02b", irq, when, want_status, enable));
+  reg_expect("IRQ_STATUS", {30'h0, want_status}, 32'h0000_0003);
+endtask
+
+task automatic test_rx_irq();
+  gmii_rx_item item;
+  bit          dropped;
+
+  dropped         = 0;
+  host_sink.hold  = 1;
+  model.host_held = 1;
+  check_rx_irq(2'b00, dropped, "at the start");
+
+  // a waiting frame sets RX_AVAIL, seen on o_irq only once enabled
+  item = make_item(plain_frame(84, 0, 200), "avail");
+  send_one(0, item);
+  wait_ns(500.0);
+  check_rx_irq(2'b00, dropped, "with a frame waiting and nothing enabled");
+  reg_write("IRQ_ENABLE", 32'h1);
+  check_rx_irq(2'b01, dropped, "with a frame waiting");
+  item = make_item(prp_frame(85, 16'd7, 1, 300), "avail");
+  send_one(1, item);
+  wait_ns(500.0);
+  check_rx_irq(2'b01, dropped, "with a frame waiting on each ring");
+
+  // RX_AVAIL is a level: a write of one changes nothing, taking the frames
+  // clears it
+  reg_write("IRQ_STATUS", 32'h1);
+  check_rx_irq(2'b01, dropped, "after a write of one to RX_AVAIL");
+  host_sink.hold  = 0;
+  model.host_held = 0;
+  drain();
+  check_rx_irq(2'b01, dropped, "after the host took the frames");
+
+  // a frame above the headroom sets RX_DROP, which stays after the ring is
+  // empty and is cleared by a write of one only
+  set_headroom(16);
+  item = make_item(plain_frame(84, 1, 64), "above headroom");
+  send_one(0, item);
+  wait_ns(500.0);
+  dropped = 1;
+  check(model.counted("HOST_DROP_HEADROOM", 0) == 1, "stimulus: the frame was not dropped");
+  check_rx_irq(2'b01, dropped, "after a drop with RX_DROP disabled");
+  reg_write("IRQ_ENABLE", 32'h2);
+  check_rx_irq(2'b10, dropped, "after a drop");
+  wait_ns(2000.0);
+  reg_write("IRQ_STATUS", 32'h1);
+  check_rx_irq(2'b10, dropped, "after a write of one to RX_AVAIL only");
+  reg_write("IRQ_STATUS", 32'h2);
+  dropped = 0;
+  check_rx_irq(2'b10, dropped, "after RX_DROP was cleared");
+
+  // an express frame above the headroom is kept; ring B filled to the last
+  // word then drops one for room
+  cls_write_entry(CLS_TABLE_CLASS, 3, {EXPRESS_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 1, 1,
+                  3'd2);
+  host_sink.hold  = 1;
+  model.host_held = 1;
+  item            = make_item(plain_frame(84, 2, 64, EXPRESS_MAC), "express");
+  send_one(1, item);
+  wait_ns(500.0);
+  check(model.ring_frames[1] == 1, "stimulus: the express frame was not kept");
+  check_rx_irq(2'b10, dropped, "with an express frame kept above the headroom");
+  ring_fill(1, RING_WORDS, 1, 0);
+  ring_expect_keep(1, RING_WORDS, 1, 0);
+  ring_expect_drop(1, model.ring_words[1] + 4 + RING_FRAME_WORDS_MIN, 1, 0, 1);
+  dropped = 1;
+  wait_ns(500.0);
+  reg_write("IRQ_ENABLE", 32'h0);
+  check_rx_irq(2'b00, dropped, "with ring B full and nothing enabled");
+  reg_write("IRQ_ENABLE", 32'h3);
+  check_rx_irq(2'b11, dropped, "with ring B full");
+  host_sink.hold  = 0;
+  model.host_held = 0;
+  drain();
+  reg_write("IRQ_STATUS", 32'h2);
+  dropped = 0;
+  check_rx_irq(2'b11, dropped, "at the end");
 endtask
