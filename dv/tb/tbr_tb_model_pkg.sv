@@ -1552,8 +1552,8 @@ package tbr_tb_model_pkg;
     int                  first_copies;
     int                  max_copy_index;
     int                  frames            [ 2];
-    int                  sfds              [ 2];
-    int                  fragments         [ 2];
+    int                  sfds              [ 2];  // SFDs launched, as TX_FRAMES
+    int                  fragments         [ 2];  // bursts without an SFD, as FRAGMENTS
     int                  pub_frames        [ 2];
     int                  host_frames_seen  [ 2];
     bit                  fragments_allowed;
@@ -1730,12 +1730,14 @@ package tbr_tb_model_pkg;
       if (cut_allowed[frame.port] && (frame.fragment || !frame.fcs_good)) begin
         cut_allowed[frame.port] = 0;
         cuts[frame.port]++;
-        if (frame.fragment) fragments[frame.port]++;
+        if (frame.fragment && frame.t_sfd == 0.0) fragments[frame.port]++;
         if (frame.port == 0 && host_queue_a.size() > 0) void'(host_queue_a.pop_front());
         if (frame.port == 1 && host_queue_b.size() > 0) void'(host_queue_b.pop_front());
         return;
       end
       if (frame.fragment) begin
+        check(frame.t_sfd == 0.0, $sformatf(
+              "LAN %0d: frame cut %0d bytes after its SFD", frame.port, frame.raw.size()));
         fragments[frame.port]++;
         check(fragments_allowed && frame.preamble == 7, $sformatf(
               "LAN %0d: fragment of %0d preamble bytes", frame.port, frame.preamble));
