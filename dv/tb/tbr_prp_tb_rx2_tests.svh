@@ -9,6 +9,7 @@ task automatic run_rx2_test(string name);
     "rx_time_steps":  test_rx_time_steps();
     "ring_full":      test_ring_full();
     "rx_irq":         test_rx_irq();
+    "rx_last_stamp":  test_rx_last_stamp();
     default:          run_sub2_test(name);
   endcase
 endtask
@@ -328,7 +329,7 @@ task automatic ring_expect_drop(int port, int end_fill, bit express, bit prp, bi
   previous = model.counted(name, port);
   ring_send(port, end_fill, express, prp, room ? "no room" : "above headroom", preamble);
   check(model.counted(name, port) == previous + 1, $sformatf(
-        "stimulus: ring %0d frame to fill %0d not counted as %s by the model", port, end_fill, name));
+        "stimulus: ring %0d frame to fill %0d not counted as %s", port, end_fill, name));
 endtask
 
 // a frame the model must keep
@@ -513,4 +514,117 @@ task automatic test_rx_irq();
   reg_write("IRQ_STATUS", 32'h2);
   dropped = 0;
   check_rx_irq(2'b11, dropped, "at the end");
+endtask
+
+// ===========================================================================
+// Last good frame's stamp in TS_x_NS and its seconds snapshot
+// ===========================================================================
+
+localparam logic [31:0] LAST_STAMP_SECONDS = 32'h2345_6789;
+
+function automatic real ptp_now_ns();
+  return model.clock.mono_at($realtime) + real'(model.clock.ptp_offset_ns);
+endfunction
+
+// PTP seconds of a frame's SFD stamp in the model
+function automatic longint stamp_seconds(gmii_rx_item item);
+  return (longint'(model.stamp_of(item)) + model.clock.ptp_offset_ns) / 64'd1_000_000_000;
+endfunction
+
+task automatic check_stamp_words(int port, gmii_rx_item item, logic [31:0] nanoseconds,
+                                 logic [31:0] seconds_low, logic [31:0] seconds_high,
+                                 string when);
+  longint stamp;
+  real    error_ns;
+  check(nanoseconds[31:30] == 2'b10 && seconds_high == 0, $sformatf(
+        "port %0d %s: TS_NS %08x, TS_SEC_HI %08x", port, when, nanoseconds, seconds_high));
+  stamp    = longint'(seconds_low) * 64'd1_000_000_000 + longint'(nanoseconds[29:0]);
+  error_ns = real'(stamp - model.clock.ptp_offset_ns) - model.stamp_of(item);
+  check(error_ns <= 4.0 && error_ns >= -4.0, $sformatf(
+        "port %0d %s: stamp %0d.%09d off by %0.3f ns from frame %0d", port, when, seconds_low,
+        nanoseconds[29:0], error_ns, item.id));
+endtask
+
+task automatic check_last_stamp(int port, gmii_rx_item item, string when);
+  logic [31:0] nanoseconds;
+  logic [31:0] seconds_low;
+  logic [31:0] seconds_high;
+  reg_read(port == 0 ? "TS_A_NS" : "TS_B_NS", nanoseconds);
+  reg_read(port == 0 ? "TS_A_SEC_LO" : "TS_B_SEC_LO", seconds_low);
+  reg_read(port == 0 ? "TS_A_SEC_HI" : "TS_B_SEC_HI", seconds_high);
+  check_stamp_words(port, item, nanoseconds, seconds_low, seconds_high, when);
+endtask
+
+task automatic test_rx_last_stamp();
+  gmii_rx_item        good;
+  gmii_rx_item        early;
+  gmii_rx_item        late;
+  gmii_rx_item        item;
+  bytes_t             data;
+  logic        [31:0] nanoseconds;
+  logic        [31:0] seconds_low;
+  logic        [31:0] seconds_high;
+  real                boundary_ns;
+
+  // frames to DROP_MAC are not for the host
+  cls_write_entry(CLS_TABLE_CLASS, 5, {DROP_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 0);
+  set_ptp_time(LAST_STAMP_SECONDS, 30'd999_940_000);
+  boundary_ns = real'(longint'(LAST_STAMP_SECONDS) + 1) * 1.0e9;
+  for (int port = 0; port < 2; port++) begin
+    reg_read(port == 0 ? "TS_A_NS" : "TS_B_NS", nanoseconds);
+    check(nanoseconds == 0, $sformatf(
+          "port %0d: TS_NS %08x before any good frame", port, nanoseconds));
+  end
+
+  // a good frame that is not for the host sets the stamp of its port only
+  good = make_item(plain_frame(86, 0, 90, DROP_MAC), "not for the host");
+  send_one(0, good);
+  wait_ns(300.0);
+  check(model.counted("RX_GOOD", 0) == 1 && model.counted("HOST_NON_PRP", 0) == 0,
+        "stimulus: the model took the first frame for the host");
+  check_last_stamp(0, good, "after a good frame not for the host");
+  reg_read("TS_B_NS", nanoseconds);
+  check(nanoseconds == 0, $sformatf("TS_B_NS %08x after a frame on port A only", nanoseconds));
+
+  // frames with a bad status leave it
+  data = plain_frame(86, 1, 100);
+  data[40] ^= 8'h01;
+  item = make_item(data, "crc error");
+  send_one(0, item);
+  item = make_item(plain_frame(86, 2, 40), "runt");
+  send_one(0, item);
+  item = make_item(plain_frame(86, 3, 100), "rx_er");
+  item.er_at = 30;
+  send_one(0, item);
+  wait_ns(300.0);
+  check(model.counted("RX_CRC_ERR", 0) == 1 && model.counted("RX_RUNT", 0) == 1
+        && model.counted("RX_RX_ER", 0) == 1, "stimulus: the bad frames were not counted as such");
+  check_last_stamp(0, good, "after frames with a bad status");
+
+  // the snapshot: a frame of the next second ends between the TS_A_NS read
+  // and the reads of the seconds, which still belong to the earlier stamp
+  early = make_item(plain_frame(86, 4, 120), "early");
+  send_one(0, early);
+  wait_ns(300.0);
+  check(stamp_seconds(early) == longint'(LAST_STAMP_SECONDS),
+        "stimulus: the early frame is past the second");
+  reg_read("TS_A_NS", nanoseconds);
+  while (ptp_now_ns() < boundary_ns + 1000.0) wait_ns(500.0);
+  late = make_item(plain_frame(86, 5, 120, DROP_MAC), "late");
+  send_one(0, late);
+  wait_ns(300.0);
+  check(stamp_seconds(late) == longint'(LAST_STAMP_SECONDS) + 1,
+        "stimulus: the late frame is not in the next second");
+  reg_read("TS_A_SEC_LO", seconds_low);
+  reg_read("TS_A_SEC_HI", seconds_high);
+  check_stamp_words(0, early, nanoseconds, seconds_low, seconds_high, "snapshot across a frame");
+  check_last_stamp(0, late, "after the late frame");
+
+  // port B keeps its own stamp
+  item = make_item(plain_frame(87, 0, 64), "port B");
+  send_one(1, item);
+  wait_ns(300.0);
+  check_last_stamp(1, item, "after a frame on port B");
+  check_last_stamp(0, late, "after a frame on port B");
+  drain();
 endtask
