@@ -325,7 +325,7 @@ task automatic ring_expect_drop(int port, int end_fill, bit express, bit prp, bi
                                 int preamble = 7);
   longint previous;
   string  name;
-  name   = room ? "HOST_DROP_ROOM" : "HOST_DROP_HEADROOM";
+  name     = room ? "HOST_DROP_ROOM" : "HOST_DROP_HEADROOM";
   previous = model.counted(name, port);
   ring_send(port, end_fill, express, prp, room ? "no room" : "above headroom", preamble);
   check(model.counted(name, port) == previous + 1, $sformatf(
@@ -365,9 +365,9 @@ task automatic test_ring_full();
 
   fork
     // ring A, plain frames: one word over the headroom, then exactly on it;
-    // express frames with a normal twin of the same length above the
-    // headroom, one word over the ring, then exactly full; the next frame
-    // follows the full one after one idle byte and no preamble
+    // express frames, each behind a normal frame of as many words that is
+    // above the headroom; one word over the ring, then exactly full; the
+    // next frame follows the full one after one idle byte and no preamble
     begin
       ring_fill(0, RING_FULL_HEADROOM + 1, 0, 0);
       ring_expect_drop(0, RING_FULL_HEADROOM + 1, 0, 0, 0);
