@@ -257,3 +257,362 @@ task automatic test_rx_time_steps();
   $display("MEASURE rx_stamp_step_error_ns %0.3f ns (target 4)", scoreboard.worst_stamp_error_ns);
   check(scoreboard.stamps_checked >= 2 * ordinal, "stimulus: too few stamps compared");
 endtask
+
+// ===========================================================================
+// Both host rings filled to the last word with the host stalled
+// ===========================================================================
+
+localparam int RING_FULL_HEADROOM = 3001;
+localparam int RING_FRAME_WORDS_MIN = 16;
+localparam int RING_FRAME_WORDS_MAX = 384;
+
+int ring_ordinal[2];
+
+// Sends one frame whose end word brings the model's fill of its ring to
+// 'end_fill', and returns once the model has taken its end.
+task automatic ring_send(int port, int end_fill, bit express, bit prp, string tag, int preamble = 7,
+                         int ifg = 12);
+  gmii_rx_item        item;
+  bytes_t             data;
+  int                 words;
+  int                 length;
+  logic        [47:0] destination;
+
+  words = end_fill - model.ring_words[port] - 4;
+  if (words < RING_FRAME_WORDS_MIN || words > RING_FRAME_WORDS_MAX) begin
+    $fatal(1, "stimulus: ring %0d fill %0d cannot reach %0d with one frame", port,
+           model.ring_words[port], end_fill);
+  end
+  length      = 4 * words - (words == RING_FRAME_WORDS_MIN ? 0 : rng.range(0, 3));
+  destination = express ? EXPRESS_MAC : HOST_MAC;
+  if (prp) data = prp_frame(80 + port, 16'(ring_ordinal[port]), port, length, destination);
+  else data = plain_frame(80 + port, ring_ordinal[port], length, destination);
+  ring_ordinal[port]++;
+  item     = make_item(data, tag, preamble);
+  item.ifg = ifg;
+  rx_driver[port].push(item);
+  wait_item_done(item);
+endtask
+
+// Fills a ring with large frames up to one frame short of 'end_fill'. With
+// 'shadow' set, a normal frame of as many words goes ahead of each one.
+task automatic ring_fill(int port, int end_fill, bit express, bit prp, bit shadow = 0);
+  forever begin
+    int remaining;
+    int step;
+    remaining = end_fill - model.ring_words[port] - 4;
+    if (remaining <= RING_FRAME_WORDS_MAX) break;
+    step = remaining - 24 < RING_FRAME_WORDS_MAX ? remaining - 24 : RING_FRAME_WORDS_MAX;
+    if (shadow) ring_expect_drop(port, model.ring_words[port] + 4 + step, 0, prp, 0);
+    ring_send(port, model.ring_words[port] + 4 + step, express, prp, "fill");
+  end
+endtask
+
+// a frame the model must drop, for room or above the headroom
+task automatic ring_expect_drop(int port, int end_fill, bit express, bit prp, bit room,
+                                int preamble = 7);
+  longint previous;
+  string  name;
+  name     = room ? "HOST_DROP_ROOM" : "HOST_DROP_HEADROOM";
+  previous = model.counted(name, port);
+  ring_send(port, end_fill, express, prp, room ? "no room" : "above headroom", preamble);
+  check(model.counted(name, port) == previous + 1, $sformatf(
+        "stimulus: ring %0d frame to fill %0d not counted as %s", port, end_fill, name));
+endtask
+
+// a frame the model must keep
+task automatic ring_expect_keep(int port, int end_fill, bit express, bit prp, int ifg = 12);
+  int frames;
+  frames = model.ring_frames[port];
+  ring_send(port, end_fill, express, prp, "exact", 7, ifg);
+  check(model.ring_frames[port] == frames + 1, $sformatf(
+        "stimulus: ring %0d frame to fill %0d not kept by the model", port, end_fill));
+endtask
+
+task automatic ring_check_status(string when);
+  logic [31:0] status;
+  for (int port = 0; port < 2; port++) begin
+    reg_read(port == 0 ? "RING_STATUS_A" : "RING_STATUS_B", status);
+    check(status[12:0] == model.ring_words[port], $sformatf(
+          "%s: ring %0d fill %0d, model %0d", when, port, status[12:0], model.ring_words[port]));
+    check(status[24:16] == model.ring_frames[port], $sformatf(
+          "%s: ring %0d frames %0d, model %0d", when, port, status[24:16],
+          model.ring_frames[port]));
+  end
+endtask
+
+task automatic test_ring_full();
+  logic [31:0] status;
+
+  cls_write_entry(CLS_TABLE_CLASS, 3, {EXPRESS_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 1, 1,
+                  3'd6);
+  set_headroom(RING_FULL_HEADROOM);
+  host_sink.hold  = 1;
+  model.host_held = 1;
+  wait_ns(100.0);
+
+  fork
+    // ring A, plain frames: one word over the headroom, then exactly on it;
+    // express frames, each behind a normal frame of as many words that is
+    // above the headroom; one word over the ring, then exactly full; the
+    // next frame follows the full one after one idle byte and no preamble
+    begin
+      ring_fill(0, RING_FULL_HEADROOM + 1, 0, 0);
+      ring_expect_drop(0, RING_FULL_HEADROOM + 1, 0, 0, 0);
+      ring_expect_keep(0, RING_FULL_HEADROOM, 0, 0);
+      ring_expect_drop(0, model.ring_words[0] + 4 + RING_FRAME_WORDS_MIN, 0, 0, 0);
+      ring_fill(0, RING_WORDS + 1, 1, 0, 1);
+      ring_expect_drop(0, RING_WORDS + 1, 1, 0, 1);
+      ring_expect_drop(0, RING_WORDS, 0, 0, 0);
+      ring_expect_keep(0, RING_WORDS, 1, 0, 1);
+      ring_expect_drop(0, model.ring_words[0] + 4 + RING_FRAME_WORDS_MIN, 0, 0, 1, 0);
+      ring_expect_drop(0, model.ring_words[0] + 4 + RING_FRAME_WORDS_MIN, 1, 0, 1);
+    end
+
+    // ring B, PRP frames of one node: exactly on the headroom, express up to
+    // exactly full, then frames that do not fit
+    begin
+      ring_fill(1, RING_FULL_HEADROOM, 0, 1);
+      ring_expect_keep(1, RING_FULL_HEADROOM, 0, 1);
+      ring_fill(1, RING_WORDS, 1, 1);
+      ring_expect_keep(1, RING_WORDS, 1, 1, 1);
+      ring_expect_drop(1, model.ring_words[1] + 4 + RING_FRAME_WORDS_MIN, 1, 1, 1, 0);
+      ring_expect_drop(1, model.ring_words[1] + 4 + RING_FRAME_WORDS_MAX, 0, 1, 1);
+    end
+  join
+  wait_ns(500.0);
+
+  check(model.ring_words[0] == RING_WORDS - 1, $sformatf(
+        "stimulus: ring A model fill %0d after the full frame", model.ring_words[0]));
+  ring_check_status("host stalled");
+  reg_read("IRQ_STATUS", status);
+  check(status[1:0] == 2'b11, $sformatf("IRQ_STATUS %08x, RX_AVAIL and RX_DROP expected", status));
+  check(scoreboard.matched == 0 && host_sink.packets == 0, $sformatf(
+        "%0d host packets while tready was low", host_sink.packets));
+
+  // the host takes every kept frame in verdict order
+  host_sink.hold  = 0;
+  model.host_held = 0;
+  drain();
+  ring_check_status("after the drain");
+  reg_write("IRQ_STATUS", 32'h2);
+  reg_read("IRQ_STATUS", status);
+  check(status[1:0] == 2'b00, $sformatf("IRQ_STATUS %08x after clearing RX_DROP", status));
+
+  // both rings take frames again after their wrap
+  for (int index = 0; index < 6; index++) begin
+    bytes_t plain_data;
+    bytes_t prp_data;
+    plain_data = plain_frame(82, index, rng.range(64, 600), index % 2 ? EXPRESS_MAC : HOST_MAC);
+    prp_data   = prp_frame(81, 16'(ring_ordinal[1] + index), 1, rng.range(64, 600));
+    void'(rx_driver[0].queue_frame(plain_data, 7, 12, "after wrap"));
+    void'(rx_driver[1].queue_frame(prp_data, 7, 12, "after wrap"));
+  end
+  drain();
+  ring_check_status("after the wrap");
+endtask
+
+// ===========================================================================
+// Interrupt of the receive rings: RX_AVAIL level, RX_DROP sticky
+// ===========================================================================
+
+// o_irq and the two ring bits of IRQ_STATUS against the model
+task automatic check_rx_irq(logic [1:0] enable, bit dropped, string when);
+  logic [1:0] want_status;
+  logic       want_irq;
+  repeat (4) @(posedge core_clk);
+  want_status = {dropped, model.ring_frames[0] > 0 || model.ring_frames[1] > 0};
+  want_irq    = |(want_status & enable);
+  check(irq === want_irq, $sformatf(
+        "o_irq %0b %s, IRQ_STATUS model %02b, IRQ_ENABLE %02b", irq, when, want_status, enable));
+  reg_expect("IRQ_STATUS", {30'h0, want_status}, 32'h0000_0003);
+endtask
+
+task automatic test_rx_irq();
+  gmii_rx_item item;
+  bit          dropped;
+
+  dropped         = 0;
+  host_sink.hold  = 1;
+  model.host_held = 1;
+  check_rx_irq(2'b00, dropped, "at the start");
+
+  // a waiting frame sets RX_AVAIL, seen on o_irq only once enabled
+  item = make_item(plain_frame(84, 0, 200), "avail");
+  send_one(0, item);
+  wait_ns(500.0);
+  check_rx_irq(2'b00, dropped, "with a frame waiting and nothing enabled");
+  reg_write("IRQ_ENABLE", 32'h1);
+  check_rx_irq(2'b01, dropped, "with a frame waiting");
+  item = make_item(prp_frame(85, 16'd7, 1, 300), "avail");
+  send_one(1, item);
+  wait_ns(500.0);
+  check_rx_irq(2'b01, dropped, "with a frame waiting on each ring");
+
+  // RX_AVAIL is a level: a write of one changes nothing, taking the frames
+  // clears it
+  reg_write("IRQ_STATUS", 32'h1);
+  check_rx_irq(2'b01, dropped, "after a write of one to RX_AVAIL");
+  host_sink.hold  = 0;
+  model.host_held = 0;
+  drain();
+  check_rx_irq(2'b01, dropped, "after the host took the frames");
+
+  // a frame above the headroom sets RX_DROP, which stays after the ring is
+  // empty and is cleared by a write of one only
+  set_headroom(16);
+  item = make_item(plain_frame(84, 1, 64), "above headroom");
+  send_one(0, item);
+  wait_ns(500.0);
+  dropped = 1;
+  check(model.counted("HOST_DROP_HEADROOM", 0) == 1, "stimulus: the frame was not dropped");
+  check_rx_irq(2'b01, dropped, "after a drop with RX_DROP disabled");
+  reg_write("IRQ_ENABLE", 32'h2);
+  check_rx_irq(2'b10, dropped, "after a drop");
+  wait_ns(2000.0);
+  reg_write("IRQ_STATUS", 32'h1);
+  check_rx_irq(2'b10, dropped, "after a write of one to RX_AVAIL only");
+  reg_write("IRQ_STATUS", 32'h2);
+  dropped = 0;
+  check_rx_irq(2'b10, dropped, "after RX_DROP was cleared");
+
+  // an express frame above the headroom is kept; ring B filled to the last
+  // word then drops one for room
+  cls_write_entry(CLS_TABLE_CLASS, 3, {EXPRESS_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 1, 1,
+                  3'd2);
+  host_sink.hold  = 1;
+  model.host_held = 1;
+  item            = make_item(plain_frame(84, 2, 64, EXPRESS_MAC), "express");
+  send_one(1, item);
+  wait_ns(500.0);
+  check(model.ring_frames[1] == 1, "stimulus: the express frame was not kept");
+  check_rx_irq(2'b10, dropped, "with an express frame kept above the headroom");
+  ring_fill(1, RING_WORDS, 1, 0);
+  ring_expect_keep(1, RING_WORDS, 1, 0);
+  ring_expect_drop(1, model.ring_words[1] + 4 + RING_FRAME_WORDS_MIN, 1, 0, 1);
+  dropped = 1;
+  wait_ns(500.0);
+  reg_write("IRQ_ENABLE", 32'h0);
+  check_rx_irq(2'b00, dropped, "with ring B full and nothing enabled");
+  reg_write("IRQ_ENABLE", 32'h3);
+  check_rx_irq(2'b11, dropped, "with ring B full");
+  host_sink.hold  = 0;
+  model.host_held = 0;
+  drain();
+  reg_write("IRQ_STATUS", 32'h2);
+  dropped = 0;
+  check_rx_irq(2'b11, dropped, "at the end");
+endtask
+
+// ===========================================================================
+// Last good frame's stamp in TS_x_NS and its seconds snapshot
+// ===========================================================================
+
+localparam logic [31:0] LAST_STAMP_SECONDS = 32'h2345_6789;
+
+function automatic real ptp_now_ns();
+  return model.clock.mono_at($realtime) + real'(model.clock.ptp_offset_ns);
+endfunction
+
+// PTP seconds of a frame's SFD stamp in the model
+function automatic longint stamp_seconds(gmii_rx_item item);
+  return (longint'(model.stamp_of(item)) + model.clock.ptp_offset_ns) / 64'd1_000_000_000;
+endfunction
+
+task automatic check_stamp_words(int port, gmii_rx_item item, logic [31:0] nanoseconds,
+                                 logic [31:0] seconds_low, logic [31:0] seconds_high,
+                                 string when);
+  longint stamp;
+  real    error_ns;
+  check(nanoseconds[31:30] == 2'b10 && seconds_high == 0, $sformatf(
+        "port %0d %s: TS_NS %08x, TS_SEC_HI %08x", port, when, nanoseconds, seconds_high));
+  stamp    = longint'(seconds_low) * 64'd1_000_000_000 + longint'(nanoseconds[29:0]);
+  error_ns = real'(stamp - model.clock.ptp_offset_ns) - model.stamp_of(item);
+  check(error_ns <= 4.0 && error_ns >= -4.0, $sformatf(
+        "port %0d %s: stamp %0d.%09d off by %0.3f ns from frame %0d", port, when, seconds_low,
+        nanoseconds[29:0], error_ns, item.id));
+endtask
+
+task automatic check_last_stamp(int port, gmii_rx_item item, string when);
+  logic [31:0] nanoseconds;
+  logic [31:0] seconds_low;
+  logic [31:0] seconds_high;
+  reg_read(port == 0 ? "TS_A_NS" : "TS_B_NS", nanoseconds);
+  reg_read(port == 0 ? "TS_A_SEC_LO" : "TS_B_SEC_LO", seconds_low);
+  reg_read(port == 0 ? "TS_A_SEC_HI" : "TS_B_SEC_HI", seconds_high);
+  check_stamp_words(port, item, nanoseconds, seconds_low, seconds_high, when);
+endtask
+
+task automatic test_rx_last_stamp();
+  gmii_rx_item        good;
+  gmii_rx_item        early;
+  gmii_rx_item        late;
+  gmii_rx_item        item;
+  bytes_t             data;
+  logic        [31:0] nanoseconds;
+  logic        [31:0] seconds_low;
+  logic        [31:0] seconds_high;
+  real                boundary_ns;
+
+  // frames to DROP_MAC are not for the host
+  cls_write_entry(CLS_TABLE_CLASS, 5, {DROP_MAC, 64'h0}, {48'hFFFF_FFFF_FFFF, 64'h0}, 1, 0);
+  set_ptp_time(LAST_STAMP_SECONDS, 30'd999_940_000);
+  boundary_ns = real'(longint'(LAST_STAMP_SECONDS) + 1) * 1.0e9;
+  for (int port = 0; port < 2; port++) begin
+    reg_read(port == 0 ? "TS_A_NS" : "TS_B_NS", nanoseconds);
+    check(nanoseconds == 0, $sformatf(
+          "port %0d: TS_NS %08x before any good frame", port, nanoseconds));
+  end
+
+  // a good frame that is not for the host sets the stamp of its port only
+  good = make_item(plain_frame(86, 0, 90, DROP_MAC), "not for the host");
+  send_one(0, good);
+  wait_ns(300.0);
+  check(model.counted("RX_GOOD", 0) == 1 && model.counted("HOST_NON_PRP", 0) == 0,
+        "stimulus: the model took the first frame for the host");
+  check_last_stamp(0, good, "after a good frame not for the host");
+  reg_read("TS_B_NS", nanoseconds);
+  check(nanoseconds == 0, $sformatf("TS_B_NS %08x after a frame on port A only", nanoseconds));
+
+  // frames with a bad status leave it
+  data = plain_frame(86, 1, 100);
+  data[40] ^= 8'h01;
+  item = make_item(data, "crc error");
+  send_one(0, item);
+  item = make_item(plain_frame(86, 2, 40), "runt");
+  send_one(0, item);
+  item = make_item(plain_frame(86, 3, 100), "rx_er");
+  item.er_at = 30;
+  send_one(0, item);
+  wait_ns(300.0);
+  check(model.counted("RX_CRC_ERR", 0) == 1 && model.counted("RX_RUNT", 0) == 1
+        && model.counted("RX_RX_ER", 0) == 1, "stimulus: the bad frames were not counted as such");
+  check_last_stamp(0, good, "after frames with a bad status");
+
+  // the snapshot: a frame of the next second ends between the TS_A_NS read
+  // and the reads of the seconds, which still belong to the earlier stamp
+  early = make_item(plain_frame(86, 4, 120), "early");
+  send_one(0, early);
+  wait_ns(300.0);
+  check(stamp_seconds(early) == longint'(LAST_STAMP_SECONDS),
+        "stimulus: the early frame is past the second");
+  reg_read("TS_A_NS", nanoseconds);
+  while (ptp_now_ns() < boundary_ns + 1000.0) wait_ns(500.0);
+  late = make_item(plain_frame(86, 5, 120, DROP_MAC), "late");
+  send_one(0, late);
+  wait_ns(300.0);
+  check(stamp_seconds(late) == longint'(LAST_STAMP_SECONDS) + 1,
+        "stimulus: the late frame is not in the next second");
+  reg_read("TS_A_SEC_LO", seconds_low);
+  reg_read("TS_A_SEC_HI", seconds_high);
+  check_stamp_words(0, early, nanoseconds, seconds_low, seconds_high, "snapshot across a frame");
+  check_last_stamp(0, late, "after the late frame");
+
+  // port B keeps its own stamp
+  item = make_item(plain_frame(87, 0, 64), "port B");
+  send_one(1, item);
+  wait_ns(300.0);
+  check_last_stamp(1, item, "after a frame on port B");
+  check_last_stamp(0, late, "after a frame on port B");
+  drain();
+endtask
