@@ -12,6 +12,7 @@ SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_THREADS ?= 4
 SYNTH_EFFORT  ?= medium
 SYNTH_ROOT    ?= .
+SYNTH_STAGES  ?= 0
 SYNTH_UNITS   := clk gmii_rx classify dd regs gsub gpub tx
 SYNTH_DIR      = $(BUILD)/synth
 
@@ -38,6 +39,7 @@ define synth_run
 	  sources="$(synth_sources)"; \
 	  cd $(SYNTH_ROOT) && \
 	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	  SYNTH_STAGES=$(SYNTH_STAGES) \
 	  gatesyn --run-record $(abspath $(SYNTH_DIR)/$(2))/run.json $(abspath tools/synth.tcl) \
 	    $(1) $(abspath $(SYNTH_DIR)/$(2)) $(abspath $(3)) "$(4)" $(5) \
 	    > $(abspath $(SYNTH_DIR)/$(2))/synth.log 2>&1; \

@@ -105,8 +105,15 @@ read_sdc $sdc_file
 # Build
 # -----------------------------------------------------------------------------
 
+# SYNTH_STAGES=1 writes the inner stages to OUT_DIR/stages, as hints for
+# eqcheck; the netlist is the same either way.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) eq "1"} {
+  set stage_options [list -stages $out_dir/stages]
+}
+
 set start [clock seconds]
-synthesize -effort $effort
+synthesize -effort $effort {*}$stage_options
 set elapsed [expr {[clock seconds] - $start}]
 
 # -----------------------------------------------------------------------------
