@@ -84,3 +84,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# gate-level targets, which need the unit list of tools/synth.mk
+-include tools/gate.mk
