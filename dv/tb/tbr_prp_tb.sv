@@ -227,6 +227,7 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_sub2_tests.svh"
   `include "tbr_prp_tb_mix_tests.svh"
   `include "tbr_prp_tb_cov_tests.svh"
+  `include "tbr_prp_tb_gate_tests.svh"
 
   // test by name
   task automatic run_test(string name);
@@ -274,6 +275,7 @@ module tbr_prp_tb;
       "cov_axil_errors":  test_cov_axil_errors();
       "cov_pub_readback": test_cov_pub_readback();
       "regs_map":         test_regs_map();
+      "gate_smoke":       test_gate_smoke();
       default:            $fatal(1, "no test named %s", name);
     endcase
   endtask
