@@ -28,4 +28,5 @@ task automatic test_gate_smoke();
   check(scoreboard.matched == 1, $sformatf(
         "%0d frames reached the host, the one PRP pair expected", scoreboard.matched));
   check_tx_counters(0, 0);
+  $display("MEASURE gate_smoke_simulated_us %0.1f us before the end checks", $realtime / 1000.0);
 endtask
