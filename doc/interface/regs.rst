@@ -93,7 +93,8 @@ before the first has its ``bvalid`` and ``bready`` handshake. A read address
 is held the same way until its ``rvalid`` and ``rready`` handshake.
 ``awready``, ``wready`` and ``arready`` are registered. They are low during a
 core reset and in the first cycle after it, and high from the second cycle
-after it while their register is empty.
+after it while their register is empty. ``bresp`` and ``rresp`` read OKAY
+while their valid is low.
 
 Accesses are executed one at a time. An access is pending once its address
 (and, for a write, its data) has been taken. When the executor is free and a

@@ -278,13 +278,15 @@ module tbr_regs_axil
     end
   end
 
+  // The response registers carry no reset, so each response reads OKAY
+  // while its valid is low to keep the outputs known from reset.
   assign o_awready = awready_r;
   assign o_wready  = wready_r;
   assign o_arready = arready_r;
   assign o_bvalid  = bvalid_r;
-  assign o_bresp   = bresp_r;
+  assign o_bresp   = bvalid_r ? bresp_r : AXI_RESP_OKAY;
   assign o_rvalid  = rvalid_r;
-  assign o_rresp   = rresp_r;
+  assign o_rresp   = rvalid_r ? rresp_r : AXI_RESP_OKAY;
   assign o_rdata   = rdata_r;
 
   // ===========================================================================
