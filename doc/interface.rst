@@ -146,6 +146,12 @@ own clock. A reset may be as short as one cycle of its own clock. Every
 crossing goes through a two-flop synchronizer or a Gray-pointer FIFO, so no
 crossing depends on the phase or frequency of the clocks.
 
+At power-up the registers hold no defined value until their clock has ticked
+under reset, and the core samples the receive and transmit domains through
+its synchronizers. The core reset must therefore be released only after every
+GMII clock has ticked at least once under its own reset. Later resets of one
+domain alone may be as short as one cycle, as stated above.
+
 Reset of one domain alone
 -------------------------
 

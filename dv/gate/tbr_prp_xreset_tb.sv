@@ -148,9 +148,11 @@ module tbr_prp_xreset_tb;
   // Every reset is held for the given number of edges of its own clock (the
   // specification allows one) and released on an edge of that clock. The
   // core and GMII counts can be set apart.
-  int reset_cycles;
-  int core_cycles;
-  int gmii_cycles;
+  int       reset_cycles;
+  int       core_cycles;
+  int       gmii_cycles;
+  bit       free_order;
+  bit [3:0] gmii_ticked = '0;
 
   // ===========================================================================
   // Checks
@@ -208,29 +210,40 @@ module tbr_prp_xreset_tb;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
     if (!$value$plusargs("core_reset_cycles=%d", core_cycles)) core_cycles = reset_cycles;
     if (!$value$plusargs("gmii_reset_cycles=%d", gmii_cycles)) gmii_cycles = reset_cycles;
+    free_order = $test$plusargs("free_order");
     $display("all resets held from an unknown state: core %0d, GMII %0d edges of their own clocks",
              core_cycles, gmii_cycles);
     if (gmii_start_ns > 0.0) $display("GMII clocks start after %0.1f ns", gmii_start_ns);
 
+    // The power-up order releases the core only after every GMII clock has
+    // ticked under its own reset; +free_order drops that wait.
     fork
       begin
         repeat (core_cycles) @(posedge core_clk);
+        if (!free_order && (gmii_ticked != '1)) begin
+          wait (gmii_ticked == '1);
+          @(posedge core_clk);
+        end
         core_rst_n <= 1'b1;
       end
       begin
-        repeat (gmii_cycles) @(posedge rx_clk_a);
+        @(posedge rx_clk_a) gmii_ticked[0] = 1'b1;
+        repeat (gmii_cycles - 1) @(posedge rx_clk_a);
         rx_rst_n_a <= 1'b1;
       end
       begin
-        repeat (gmii_cycles) @(posedge rx_clk_b);
+        @(posedge rx_clk_b) gmii_ticked[1] = 1'b1;
+        repeat (gmii_cycles - 1) @(posedge rx_clk_b);
         rx_rst_n_b <= 1'b1;
       end
       begin
-        repeat (gmii_cycles) @(posedge tx_clk_a);
+        @(posedge tx_clk_a) gmii_ticked[2] = 1'b1;
+        repeat (gmii_cycles - 1) @(posedge tx_clk_a);
         tx_rst_n_a <= 1'b1;
       end
       begin
-        repeat (gmii_cycles) @(posedge tx_clk_b);
+        @(posedge tx_clk_b) gmii_ticked[3] = 1'b1;
+        repeat (gmii_cycles - 1) @(posedge tx_clk_b);
         tx_rst_n_b <= 1'b1;
       end
     join
