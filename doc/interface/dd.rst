@@ -378,7 +378,8 @@ The stages of an access taken in cycle A are listed below.
    * - A + 4
      - update
      - the window update, the table write, the verdict and the counter events
-       are formed from registers only
+       are formed from registers only, and the window row of the written
+       entry is formed for the access then in the match stage
    * - A + 5
      - write
      - the ways and the stash are written
@@ -388,7 +389,10 @@ frame ending on both ports in one cycle (the usual case) is decided as if the
 two requests came far apart, port A first. Because accesses are at least two
 cycles apart, the write of the access ahead reaches the decide stage from a
 register and the update stage needs no bypass, so no state feeds back within
-one cycle. The verdict formed in the update stage is held for 2, 1 or 0
+one cycle. The decide stage takes the window row of an entry written by the
+access ahead from a register formed in that access's update stage, because
+the distances to base and tbase would otherwise start behind the choice
+between the written and the stored entry. The verdict formed in the update stage is held for 2, 1 or 0
 cycles, for a wait of 0, 1 or 2 cycles, so every verdict is on ``o_verdict``
 in R + 9. Frame ends of one port are at least ``DD_LAT_MAX`` + 8 cycles apart
 and about 390 cycles apart at line rate, so the table has ample throughput.

@@ -90,6 +90,8 @@ module tbr_dd
   logic    [ TIME_W-1:0] dec_oldest;
   logic    [ BANK_N-1:0] dec_ahead_set_eq;
   logic                  dec_ahead_mac_eq;
+  logic    [  SEQ_W-1:0] match_seq;
+  logic                  match_port;
 
   tbr_dd_table u_table (
       .i_clk         (i_clk),
@@ -111,6 +113,8 @@ module tbr_dd
       .o_oldest      (dec_oldest),
       .o_ahead_set_eq(dec_ahead_set_eq),
       .o_ahead_mac_eq(dec_ahead_mac_eq),
+      .o_match_seq   (match_seq),
+      .o_match_port  (match_port),
       .o_stash_used  (stash_used)
   );
 
@@ -122,6 +126,7 @@ module tbr_dd
   // cycle, so the write of the access ahead reaches the first stage as a
   // register and no state loops back within one cycle.
   judge_t dec_judge;
+  rule_t  ahead_rule_r;
 
   tbr_dd_decide u_decide (
       .i_acc         (dec_acc),
@@ -135,6 +140,7 @@ module tbr_dd
       .i_ahead_set_eq(dec_ahead_set_eq),
       .i_ahead_mac_eq(dec_ahead_mac_eq),
       .i_ahead       (write_r),
+      .i_ahead_rule  (ahead_rule_r),
       .o_judge       (dec_judge)
   );
 
@@ -179,6 +185,13 @@ module tbr_dd
     write_r.kill <= upd_write.kill;
     write_r.data <= upd_write.data;
     write_r.now  <= upd_write.now;
+  end
+
+  // The access in the match stage decides next, against this write, so the
+  // row of the written entry is formed here for its number and port. Only the
+  // access right behind uses it, and that is the access in the match stage.
+  always_ff @(posedge i_clk) begin
+    ahead_rule_r <= window_rule(upd_write.data, match_seq, match_port);
   end
 
   // ===========================================================================

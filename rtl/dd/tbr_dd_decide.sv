@@ -18,8 +18,10 @@ module tbr_dd_decide
     input logic    [ BANK_N-1:0] i_ahead_set_eq,
     input logic                  i_ahead_mac_eq,
 
-    // the access ahead, writing in this cycle
+    // the access ahead, writing in this cycle, with its entry judged for
+    // this access in the cycle before
     input write_t i_ahead,
+    input rule_t  i_ahead_rule,
 
     output judge_t o_judge
 );
@@ -87,51 +89,11 @@ module tbr_dd_decide
   // Window row
   // ===========================================================================
 
-  // The row is formed for both entries that can hold the node, the stored one
-  // and the one the access ahead writes, and chosen last, so the distances
-  // start from registers.
-  function automatic rule_t window_rule(input entry_t entry, input logic [SEQ_W-1:0] seq,
-                                        input logic port);
-    logic  [SEQ_W-1:0] ahead;
-    logic  [SEQ_W-1:0] behind;
-    logic  [SEQ_W-1:0] trial_ahead;
-    logic  [SEQ_W-1:0] trial_behind;
-    logic  [WIN_N-1:0] tseen_other;
-    logic              in_window;
-    logic              in_trial;
-    logic              confirm;
-    logic              is_ahead;
-    rule_t             rule;
-
-    ahead        = seq - entry.base;
-    behind       = entry.base - seq;
-    trial_ahead  = seq - entry.tbase;
-    trial_behind = entry.tbase - seq;
-    tseen_other  = port ? entry.tseen_a : entry.tseen_b;
-
-    in_window    = (behind <= SEQ_W'(WIN_N - 1));
-    in_trial     = entry.trial && (trial_behind <= SEQ_W'(WIN_N - 1));
-    confirm      = in_trial && tseen_other[seq[POS_W-1:0]];
-    is_ahead     = (ahead != '0) && !ahead[SEQ_W-1];
-
-    if (in_window) rule.row = ROW_C1;
-    else if (confirm) rule.row = ROW_C2;
-    else if (in_trial) rule.row = ROW_C3;
-    else if (is_ahead) rule.row = ROW_C4;
-    else rule.row = ROW_C5;
-    rule.ahead_far   = (ahead[SEQ_W-1:POS_W] != '0);
-    rule.trial_shift = entry.trial && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
-    rule.trial_far   = (trial_ahead[SEQ_W-1:POS_W] != '0);
-    return rule;
-  endfunction
-
+  // The row of the entry the access ahead writes comes from a register, so
+  // no distance is formed behind the choice of the entry.
   rule_t rule;
 
-  assign rule = pick_ahead ? window_rule(
-      i_ahead.data, i_acc.seq, i_acc.port
-  ) : window_rule(
-      i_own_entry, i_acc.seq, i_acc.port
-  );
+  assign rule = pick_ahead ? i_ahead_rule : window_rule(i_own_entry, i_acc.seq, i_acc.port);
 
   // ===========================================================================
   // Placement of a new node

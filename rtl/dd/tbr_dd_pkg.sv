@@ -200,4 +200,40 @@ package tbr_dd_pkg;
     return (lo <= hi) ? (from_lo & to_hi) : (from_lo | to_hi);
   endfunction
 
+  // window row of a copy of sequence number seq from the given port
+  function automatic rule_t window_rule(input entry_t entry, input logic [SEQ_W-1:0] seq,
+                                        input logic port);
+    logic  [SEQ_W-1:0] ahead;
+    logic  [SEQ_W-1:0] behind;
+    logic  [SEQ_W-1:0] trial_ahead;
+    logic  [SEQ_W-1:0] trial_behind;
+    logic  [WIN_N-1:0] tseen_other;
+    logic              in_window;
+    logic              in_trial;
+    logic              confirm;
+    logic              is_ahead;
+    rule_t             rule;
+
+    ahead        = seq - entry.base;
+    behind       = entry.base - seq;
+    trial_ahead  = seq - entry.tbase;
+    trial_behind = entry.tbase - seq;
+    tseen_other  = port ? entry.tseen_a : entry.tseen_b;
+
+    in_window    = (behind <= SEQ_W'(WIN_N - 1));
+    in_trial     = entry.trial && (trial_behind <= SEQ_W'(WIN_N - 1));
+    confirm      = in_trial && tseen_other[seq[POS_W-1:0]];
+    is_ahead     = (ahead != '0) && !ahead[SEQ_W-1];
+
+    if (in_window) rule.row = ROW_C1;
+    else if (confirm) rule.row = ROW_C2;
+    else if (in_trial) rule.row = ROW_C3;
+    else if (is_ahead) rule.row = ROW_C4;
+    else rule.row = ROW_C5;
+    rule.ahead_far   = (ahead[SEQ_W-1:POS_W] != '0);
+    rule.trial_shift = entry.trial && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
+    rule.trial_far   = (trial_ahead[SEQ_W-1:POS_W] != '0);
+    return rule;
+  endfunction
+
 endpackage

@@ -36,6 +36,11 @@ module tbr_dd_table
     output logic    [ BANK_N-1:0] o_ahead_set_eq,
     output logic                  o_ahead_mac_eq,
 
+    // match stage, which decides in the cycle after the write stage of the
+    // access in the update stage
+    output logic [SEQ_W-1:0] o_match_seq,
+    output logic             o_match_port,
+
     output logic [STASH_W:0] o_stash_used
 );
 
@@ -261,6 +266,9 @@ module tbr_dd_table
     end
     m_own_entry = (|(m_own & m_put)) ? i_write.data : own_stored;
   end
+
+  assign o_match_seq  = m_acc.seq;
+  assign o_match_port = m_acc.port;
 
   // ===========================================================================
   // Decision stage registers

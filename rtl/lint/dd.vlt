@@ -16,6 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_decide.sv" -match "*'i_ahead'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_update.sv" -match "*'acc'*"
 
 // The window row of an entry reads only its window fields.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_decide.sv" -match "*'entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_pkg.sv" -match "*'entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_table.sv" -match "*'i_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/tbr_dd_table.sv" -match "*'i_update_acc'*"

@@ -51,6 +51,7 @@ module tbr_dd_frame
       .i_ahead_set_eq('0),
       .i_ahead_mac_eq(1'b0),
       .i_ahead       ('0),
+      .i_ahead_rule  ('0),
       .o_judge       (judge)
   );
 
