@@ -259,17 +259,23 @@ and the duplicate-discard specification. The table keeps the findings.
        it from the stale bits and the first copies of up to a trial of new
        frames reach neither host nor supervision.
      - medium
-     - Open. A trial time stamp that closes a trial older than the largest
-       LAN skew is proposed. Listed in the README's known issues.
-     - none yet
+     - Each entry stamps its trial with the table time of every trial
+       decision, and a trial without a decision for more than 20 ms
+       (TRIAL_LIFE) counts as closed, so the restart opens a new trial. A
+       backlog that returns later than QUIET − TRIAL_LIFE after the node
+       stopped is outside the rules and stays a limit.
+     - ``dd_stale_trial``
    * - V2
      - A pair of copies older than the window, late on both LANs, confirms a
        trial and moves the window base backwards, so newer frames already
        delivered are delivered again.
      - medium
-     - Open. Moving the base only after the main window has been silent for a
-       minimum reboot time is proposed. Listed in the README's known issues.
-     - none yet
+     - A trial confirms only once the main window has had no refresh for
+       100 ms (QUIET); before that the other LAN's copies in the trial are
+       duplicates, so a late pair never moves base. A pair delayed on both
+       LANs by more than QUIET is taken for a restart and delivered again.
+     - ``dd_late_pair``, ``dd_quick_restart``, ``dd_restart_skew`` (quiet and
+       not quiet)
    * - V3
      - The duplicate-discard proofs bounded at 20 cycles reach no second
        decision on a port and never the confirm rule.
@@ -293,7 +299,8 @@ and the duplicate-discard specification. The table keeps the findings.
        the whole backlog is delivered again, where normal operation delivers
        only the part behind the window.
      - low
-     - Open, with V1.
+     - Open. The message model still starts no outage during a restart, and
+       the trial life does not tell a backlog from a new stream.
      - none yet
    * - V6
      - The phase of the first sweep after reset is not stated, so AGED_OUT

@@ -210,10 +210,13 @@ one access. Each way and stash entry holds the fields below.
    * - tstored
      - 64
      - stored bit of each sequence number tbase − 63 to tbase
+   * - tlast
+     - 16
+     - table time of the latest decision in rows C3 and C5
 
 The bit of sequence number s sits at position s mod 64 of every bitmap, so
 moving a window clears the positions that it passes instead of shifting. An
-entry holds 418 bits.
+entry holds 434 bits.
 
 The table time T is a 16-bit count of ``i_tick_ms`` pulses since reset that
 wraps. An entry is live when it is valid and (T − last) mod 2^16 ≤ FORGET,
@@ -231,11 +234,16 @@ new (rows N1 and N2). Otherwise, with s the sequence number, l the request's
 port and all arithmetic modulo 2^16:
 
 * a = s − base and d = base − s
-* ta = s − tbase and td = tbase − s, used only when trial is set
+* ta = s − tbase and td = tbase − s, used only when the trial is open
 
-The first row that applies decides. "Refresh" sets last to T. An open trial
-is always between 64 and 32,768 behind base, because only C5 sets tbase and
-every row that moves base clears the trial.
+The trial is open when trial is set and T − tlast ≤ 20 (TRIAL_LIFE). A trial
+that has had no decision for longer counts as closed. The node is quiet when
+T − last ≥ 100 (QUIET), that is when its main window has had no refresh for
+100 ms. Both constants are in table time and fixed.
+
+The first row that applies decides. "Refresh" sets last to T, and "stamp"
+sets tlast to T. An open trial is always between 64 and 32,768 behind base,
+because only C5 sets tbase and every row that moves base clears the trial.
 
 .. list-table::
    :header-rows: 1
@@ -263,16 +271,17 @@ every row that moves base clears the trial.
      - not stored(s)
      - set seen(s), set stored(s) if ``stored``, trial clear, refresh
    * - C2
-     - trial set, td ≤ 63 and tseen of the other LAN set at s (confirm)
+     - trial open, td ≤ 63, tseen of the other LAN set at s and the node
+       quiet (confirm)
      - 0
      - not tstored(s)
      - base = tbase, seen = tseen A or tseen B, stored = tstored; then as C1;
        trial clear, refresh
    * - C3
-     - trial set and td ≤ 63
-     - not tseen l (s)
+     - trial open and td ≤ 63
+     - not (tseen A or tseen B)(s)
      - not tstored(s)
-     - set tseen l (s), set tstored(s) if ``stored``; no refresh;
+     - set tseen l (s), set tstored(s) if ``stored``; stamp, no refresh;
        OUT_OF_WINDOW counts
    * - C4
      - 1 ≤ a ≤ 32,767 (ahead)
@@ -284,10 +293,10 @@ every row that moves base clears the trial.
      - otherwise (64 ≤ d ≤ 32,768, behind the window)
      - 1
      - 1
-     - when trial is set and 1 ≤ ta ≤ 32,767: clear the trial bits of tbase + 1
-       to s (all when ta ≥ 64); otherwise clear all trial bits and set trial;
-       then tbase = s, set tseen l (s), tstored(s) = ``stored``; no refresh;
-       OUT_OF_WINDOW counts
+     - when the trial is open and 1 ≤ ta ≤ 32,767: clear the trial bits of
+       tbase + 1 to s (all when ta ≥ 64); otherwise clear all trial bits and
+       set trial; then tbase = s, set tseen l (s), tstored(s) = ``stored``;
+       stamp, no refresh; OUT_OF_WINDOW counts
 
 DUPLICATE counts every table decision with ``sub_accept`` clear (C1, C2,
 C3). Supervision therefore sees each (node, sequence number) once, and the
@@ -297,12 +306,27 @@ state 8 (``stored`` clear), LAN B's later copy gets ``sub_accept`` 0 and
 
 A node that restarts its sequence sends numbers far behind base. The first
 copy opens the trial window (C5) and is delivered, and further copies of one
-LAN extend it (C5) or repeat in it (C3). The first copy from the other LAN of
-a number in the trial window confirms it (C2): it is discarded as a duplicate
-and the trial becomes the main window. For example, with base 5,000 and the
-node restarted at 0, LAN B 12 µs behind LAN A: A0, A1 and A2 are accepted
+LAN extend it (C5) or repeat in it (C3). A rebooting node is silent for longer
+than QUIET, so the first copy from the other LAN of a number in the trial
+window confirms it (C2): it is discarded as a duplicate and the trial becomes
+the main window. For example, with base 5,000 and the node restarted at 0
+after 150 ms of silence, LAN B 12 µs behind LAN A: A0, A1 and A2 are accepted
 (C5), B0 confirms (C2, base becomes 2) and is discarded, and every later pair
-is delivered once. The trial window covers 64 numbers, as the main window
+is delivered once. A node that restarts sooner is followed in the trial, where
+the other LAN's copies are duplicates (C3), until it has been quiet for QUIET
+after its last main-window frame, and the next copy of the other LAN in the
+trial then confirms it.
+
+The quiet condition keeps copies that are late on both LANs from moving the
+window back. With base 1,100, a pair of frame 1,000 that both LANs delay
+opens a trial with its first copy (C5, delivered again as any frame behind the
+window is) and its second copy is a duplicate (C3), so the main window stays
+and frames 1,001 to 1,100 are not delivered again. The trial life keeps a
+trial left by a one-LAN backlog from confirming a later restart. When LAN B
+returns with frames 4,990 to 4,999 after the node has gone silent at 5,099 and
+the node restarts at 4,995 after 150 ms, the trial has had no decision for
+more than TRIAL_LIFE, so A4995 opens a new trial and is delivered, and B4995
+confirms it. The trial window covers 64 numbers, as the main window
 does, so a restart is followed for every LAN skew that the main window
 follows: the copy of frame n on the later LAN may come after the copy of
 frame n + 63 on the earlier LAN. With a skew of 64 frames or more the later
@@ -311,6 +335,16 @@ as an out-of-window frame is in normal operation. A one-LAN backlog older than
 the window never confirms: it is delivered, counted out of window, never
 refreshes, and never moves base backwards. A live main window clears the
 trial (C1, C4).
+
+The rules rest on bounds of the network and of the node. The two copies of a
+frame, and successive copies of one trial, must arrive within TRIAL_LIFE of
+each other. Every copy, a backlog included, must arrive within
+QUIET − TRIAL_LIFE of the node's newest frame. A node that restarts before it
+has been quiet for QUIET must be confirmed before its new numbers reach the
+main window. Outside these bounds, a pair delayed on both LANs by more than
+QUIET is taken for a restart and delivered again, and a backlog that returns
+later than QUIET − TRIAL_LIFE after the node stopped can leave a trial that a
+restart within TRIAL_LIFE of it confirms.
 
 Allocation (N1) picks the set with more free ways, bank 0 when both have the
 same number, and the lowest free way in it. When both sets have no free way,
@@ -373,7 +407,8 @@ The stages of an access taken in cycle A are listed below.
      - decide
      - the write in flight, that of the access taken in A − 2, is laid over
        the candidates, and an entry it writes is judged by the live rule at
-       the table time of the match stage; the hit, its entry, the window row
+       the table time of the match stage; the node entry is judged quiet and
+       its trial open at that table time; the hit, its entry, the window row
        and the placement of a new node are registered
    * - A + 4
      - update
@@ -397,7 +432,7 @@ cycles, for a wait of 0, 1 or 2 cycles, so every verdict is on ``o_verdict``
 in R + 9. Frame ends of one port are at least ``DD_LAT_MAX`` + 8 cycles apart
 and about 390 cycles apart at line rate, so the table has ample throughput.
 
-Each bank is four one-read one-write RAMs of 256 entries of 418 bits, one per
+Each bank is four one-read one-write RAMs of 256 entries of 434 bits, one per
 way, each built from fourteen 128 x 64 register-file macros (112 macros in
 all). The stash is held in flops.
 
@@ -634,7 +669,9 @@ by any step and wraps without end. In ``dd_restart`` the entry starts in the
 steady state of the old stream, the last old copies arrive, and the new
 stream then comes in order on each LAN, with any losses and any skew up to
 the window. A reboot lasts far longer than the LAN delay, so every old copy
-arrives before the first new one. Until the other LAN confirms the trial,
+arrives before the first new one. Whether the node is quiet is free in every
+cycle, so a copy of the other LAN may confirm the trial or be a duplicate in
+it, and the trial is always within its life. Until the other LAN confirms the trial,
 the new numbers lie a window to half the number space behind the old base,
 which at full size holds for far longer than any skew.
 

@@ -184,6 +184,7 @@ package tbr_tb_model_pkg;
     logic [15:0] tbase;
     logic [63:0] tseen                 [2];  // bit s mod the trial size, one bitmap per LAN
     logic [63:0] tstored;
+    logic [15:0] tlast;  // table time of the latest trial decision
   endclass
 
   // rows of the decision table
@@ -928,6 +929,10 @@ package tbr_tb_model_pkg;
       logic      [15:0] d;
       logic      [15:0] ta;
       logic      [15:0] td;
+      logic      [15:0] quiet_age;
+      logic      [15:0] trial_age;
+      bit               open;
+      bit               quiet;
       int               position;
       int               trial_position;
 
@@ -961,6 +966,13 @@ package tbr_tb_model_pkg;
       ta = seq - node.tbase;
       td = node.tbase - seq;
 
+      // a trial confirms only once the node has been quiet for 100 ms, and a
+      // trial without a decision for over 20 ms counts as closed
+      quiet_age = now - node.last;
+      trial_age = now - node.tlast;
+      quiet     = quiet_age >= 16'd100;
+      open      = node.trial && trial_age <= 16'd20;
+
       // main window
       if (d <= 63) begin
         sub_accept          = !node.seen[position];
@@ -974,7 +986,7 @@ package tbr_tb_model_pkg;
       end
 
       // confirmation of the trial window by the other LAN
-      if (node.trial && td < trial_size && node.tseen[1-lan][trial_position]) begin
+      if (open && td < trial_size && node.tseen[1-lan][trial_position] && quiet) begin
         sub_accept  = 0;
         host_accept = !node.tstored[trial_position];
         node.base   = node.tbase;
@@ -995,11 +1007,12 @@ package tbr_tb_model_pkg;
       end
 
       // repeat inside the trial window
-      if (node.trial && td < trial_size) begin
-        sub_accept                      = !node.tseen[lan][trial_position];
+      if (open && td < trial_size) begin
+        sub_accept = !(node.tseen[0][trial_position] | node.tseen[1][trial_position]);
         host_accept                     = !node.tstored[trial_position];
         node.tseen[lan][trial_position] = 1'b1;
         if (stored) node.tstored[trial_position] = 1'b1;
+        node.tlast = now;
         bump("OUT_OF_WINDOW", -1);
         if (!sub_accept) bump("DUPLICATE", -1);
         return DD_C3;
@@ -1035,7 +1048,7 @@ package tbr_tb_model_pkg;
       end
 
       // behind the window: open or extend the trial window
-      if (node.trial && ta >= 1 && ta <= 32767) begin
+      if (open && ta >= 1 && ta <= 32767) begin
         if (ta >= trial_size) begin
           node.tseen   = '{64'h0, 64'h0};
           node.tstored = 0;
@@ -1054,6 +1067,7 @@ package tbr_tb_model_pkg;
       node.tbase                      = seq;
       node.tseen[lan][trial_position] = 1'b1;
       node.tstored[trial_position]    = stored;
+      node.tlast                      = now;
       bump("OUT_OF_WINDOW", -1);
       return DD_C5;
     endfunction

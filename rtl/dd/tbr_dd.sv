@@ -40,9 +40,13 @@ module tbr_dd
       .o_forget    (forget)
   );
 
-  // the oldest last-seen time that is still live, in step with now_r
+  // The oldest last-seen time that is still live, the oldest that is still
+  // recent (not quiet) and the oldest trial time that is still fresh, all in
+  // step with now_r.
   logic [TIME_W-1:0] now_next;
   logic [TIME_W-1:0] oldest_r;
+  logic [TIME_W-1:0] recent_r;
+  logic [TIME_W-1:0] fresh_r;
 
   assign now_next = i_tick_ms ? now_r + 1'b1 : now_r;
 
@@ -50,9 +54,13 @@ module tbr_dd
     if (!i_rst_n) begin
       now_r    <= '0;
       oldest_r <= '0 - FORGET_RESET;
+      recent_r <= '0 - QUIET_TIME + 1'b1;
+      fresh_r  <= '0 - TRIAL_LIFE;
     end else begin
       now_r    <= now_next;
       oldest_r <= now_next - forget;
+      recent_r <= now_next - QUIET_TIME + 1'b1;
+      fresh_r  <= now_next - TRIAL_LIFE;
     end
   end
 
@@ -88,6 +96,8 @@ module tbr_dd
   entry_t                dec_own_entry;
   logic    [ TIME_W-1:0] dec_now;
   logic    [ TIME_W-1:0] dec_oldest;
+  logic    [ TIME_W-1:0] dec_recent;
+  logic    [ TIME_W-1:0] dec_fresh;
   logic    [ BANK_N-1:0] dec_ahead_set_eq;
   logic                  dec_ahead_mac_eq;
   logic    [  SEQ_W-1:0] match_seq;
@@ -103,6 +113,8 @@ module tbr_dd
       .i_update_acc  (judge_r.acc),
       .i_now         (now_r),
       .i_oldest      (oldest_r),
+      .i_recent      (recent_r),
+      .i_fresh       (fresh_r),
       .o_acc         (dec_acc),
       .o_cand        (dec_cand),
       .o_valid       (dec_valid),
@@ -111,6 +123,8 @@ module tbr_dd
       .o_own_entry   (dec_own_entry),
       .o_now         (dec_now),
       .o_oldest      (dec_oldest),
+      .o_recent      (dec_recent),
+      .o_fresh       (dec_fresh),
       .o_ahead_set_eq(dec_ahead_set_eq),
       .o_ahead_mac_eq(dec_ahead_mac_eq),
       .o_match_seq   (match_seq),
@@ -135,6 +149,8 @@ module tbr_dd
       .i_own         (dec_own),
       .i_live        (dec_live),
       .i_own_entry   (dec_own_entry),
+      .i_recent      (dec_recent),
+      .i_fresh       (dec_fresh),
       .i_now         (dec_now),
       .i_oldest      (dec_oldest),
       .i_ahead_set_eq(dec_ahead_set_eq),
@@ -190,8 +206,14 @@ module tbr_dd
   // The access in the match stage decides next, against this write, so the
   // row of the written entry is formed here for its number and port. Only the
   // access right behind uses it, and that is the access in the match stage.
+  logic ahead_quiet;
+  logic ahead_fresh;
+
+  assign ahead_quiet = !time_live(upd_write.data.last, recent_r, now_r);
+  assign ahead_fresh = time_live(upd_write.data.tlast, fresh_r, now_r);
+
   always_ff @(posedge i_clk) begin
-    ahead_rule_r <= window_rule(upd_write.data, match_seq, match_port);
+    ahead_rule_r <= window_rule(upd_write.data, match_seq, match_port, ahead_quiet, ahead_fresh);
   end
 
   // ===========================================================================
@@ -273,6 +295,20 @@ module tbr_dd
     write_r.valid && (write_r.put != '0) && write_r.data.trial |->
       (SEQ_W'(write_r.data.base - write_r.data.tbase) >= SEQ_W'(WIN_N)) &&
       (SEQ_W'(write_r.data.base - write_r.data.tbase) <= SEQ_W'(1 << (SEQ_W - 1))));
+
+  // a trial confirms only for a node quiet for QUIET_TIME, and only a trial
+  // with a decision within TRIAL_LIFE is used
+  a_confirm_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    judge_r.acc.valid && (judge_r.acc.kind == KIND_PORT) && judge_r.hit &&
+    (judge_r.rule.row == ROW_C2) |->
+      (TIME_W'(judge_r.now - judge_r.entry.last) >= QUIET_TIME));
+
+  a_trial_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    judge_r.acc.valid && (judge_r.acc.kind == KIND_PORT) && judge_r.hit &&
+    ((judge_r.rule.row == ROW_C2) || (judge_r.rule.row == ROW_C3)) |->
+      judge_r.entry.trial && (TIME_W'(judge_r.now - judge_r.entry.tlast) <= TRIAL_LIFE));
 
   // a sweep only removes entries, a port access writes one entry
   a_write_shape :

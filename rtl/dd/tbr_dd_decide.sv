@@ -15,6 +15,8 @@ module tbr_dd_decide
     input entry_t                i_own_entry,
     input logic    [ TIME_W-1:0] i_now,
     input logic    [ TIME_W-1:0] i_oldest,
+    input logic    [ TIME_W-1:0] i_recent,
+    input logic    [ TIME_W-1:0] i_fresh,
     input logic    [ BANK_N-1:0] i_ahead_set_eq,
     input logic                  i_ahead_mac_eq,
 
@@ -92,8 +94,14 @@ module tbr_dd_decide
   // The row of the entry the access ahead writes comes from a register, so
   // no distance is formed behind the choice of the entry.
   rule_t rule;
+  logic  own_quiet;
+  logic  own_fresh;
 
-  assign rule = pick_ahead ? i_ahead_rule : window_rule(i_own_entry, i_acc.seq, i_acc.port);
+  assign own_quiet = !time_live(i_own_entry.last, i_recent, i_now);
+  assign own_fresh = time_live(i_own_entry.tlast, i_fresh, i_now);
+  assign rule = pick_ahead ? i_ahead_rule : window_rule(
+      i_own_entry, i_acc.seq, i_acc.port, own_quiet, own_fresh
+  );
 
   // ===========================================================================
   // Placement of a new node

@@ -51,6 +51,11 @@ package tbr_dd_pkg;
   localparam logic [TIME_W-1:0] FORGET_RESET = 16'd400;
   localparam logic [TIME_W-1:0] FORGET_MAX = 16'd60000;
 
+  // A trial confirms only once the main window has had no refresh for
+  // QUIET_TIME, and a trial with no decision for TRIAL_LIFE counts as closed.
+  localparam logic [TIME_W-1:0] QUIET_TIME = 16'd100;
+  localparam logic [TIME_W-1:0] TRIAL_LIFE = 16'd20;
+
   // ===========================================================================
   // Register map
   // ===========================================================================
@@ -90,6 +95,7 @@ package tbr_dd_pkg;
     logic [WIN_N-1:0]  tseen_a;
     logic [WIN_N-1:0]  tseen_b;
     logic [WIN_N-1:0]  tstored;
+    logic [TIME_W-1:0] tlast;
   } entry_t;
 
   localparam int unsigned ENTRY_BITS = $bits(entry_t);
@@ -200,15 +206,18 @@ package tbr_dd_pkg;
     return (lo <= hi) ? (from_lo & to_hi) : (from_lo | to_hi);
   endfunction
 
-  // window row of a copy of sequence number seq from the given port
+  // Window row of a copy of sequence number seq from the given port. quiet
+  // tells that the main window has had no refresh for QUIET_TIME, and fresh
+  // that the trial has had a decision within TRIAL_LIFE.
   function automatic rule_t window_rule(input entry_t entry, input logic [SEQ_W-1:0] seq,
-                                        input logic port);
+                                        input logic port, input logic quiet, input logic fresh);
     logic  [SEQ_W-1:0] ahead;
     logic  [SEQ_W-1:0] behind;
     logic  [SEQ_W-1:0] trial_ahead;
     logic  [SEQ_W-1:0] trial_behind;
     logic  [WIN_N-1:0] tseen_other;
     logic              in_window;
+    logic              open;
     logic              in_trial;
     logic              confirm;
     logic              is_ahead;
@@ -221,8 +230,9 @@ package tbr_dd_pkg;
     tseen_other  = port ? entry.tseen_a : entry.tseen_b;
 
     in_window    = (behind <= SEQ_W'(WIN_N - 1));
-    in_trial     = entry.trial && (trial_behind <= SEQ_W'(WIN_N - 1));
-    confirm      = in_trial && tseen_other[seq[POS_W-1:0]];
+    open         = entry.trial && fresh;
+    in_trial     = open && (trial_behind <= SEQ_W'(WIN_N - 1));
+    confirm      = in_trial && quiet && tseen_other[seq[POS_W-1:0]];
     is_ahead     = (ahead != '0) && !ahead[SEQ_W-1];
 
     if (in_window) rule.row = ROW_C1;
@@ -231,7 +241,7 @@ package tbr_dd_pkg;
     else if (is_ahead) rule.row = ROW_C4;
     else rule.row = ROW_C5;
     rule.ahead_far   = (ahead[SEQ_W-1:POS_W] != '0);
-    rule.trial_shift = entry.trial && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
+    rule.trial_shift = open && (trial_ahead != '0) && !trial_ahead[SEQ_W-1];
     rule.trial_far   = (trial_ahead[SEQ_W-1:POS_W] != '0);
     return rule;
   endfunction

@@ -23,6 +23,8 @@ module tbr_dd_table
     // settings and time
     input logic [TIME_W-1:0] i_now,
     input logic [TIME_W-1:0] i_oldest,
+    input logic [TIME_W-1:0] i_recent,
+    input logic [TIME_W-1:0] i_fresh,
 
     // decision stage
     output access_t               o_acc,
@@ -33,6 +35,8 @@ module tbr_dd_table
     output entry_t                o_own_entry,
     output logic    [ TIME_W-1:0] o_now,
     output logic    [ TIME_W-1:0] o_oldest,
+    output logic    [ TIME_W-1:0] o_recent,
+    output logic    [ TIME_W-1:0] o_fresh,
     output logic    [ BANK_N-1:0] o_ahead_set_eq,
     output logic                  o_ahead_mac_eq,
 
@@ -125,6 +129,7 @@ module tbr_dd_table
         stash_r[slot].tseen_a <= i_write.data.tseen_a;
         stash_r[slot].tseen_b <= i_write.data.tseen_b;
         stash_r[slot].tstored <= i_write.data.tstored;
+        stash_r[slot].tlast   <= i_write.data.tlast;
       end
     end
   end
@@ -299,6 +304,8 @@ module tbr_dd_table
     o_own_entry       <= m_own_entry;
     o_now             <= i_now;
     o_oldest          <= i_oldest;
+    o_recent          <= i_recent;
+    o_fresh           <= i_fresh;
 
     // the access now in the update stage writes while this one decides
     for (int bank = 0; bank < BANK_N; bank++) begin

@@ -30,13 +30,11 @@ module tbr_dd_window
   logic [POS_W-1:0] pos;
   logic [WIN_N-1:0] pos_bit;
   logic [WIN_N-1:0] store_bit;
-  logic [WIN_N-1:0] tseen_own;
   logic [WIN_N-1:0] tseen_any;
 
   assign pos       = i_seq[POS_W-1:0];
   assign pos_bit   = WIN_N'(1) << pos;
   assign store_bit = i_stored ? pos_bit : '0;
-  assign tseen_own = i_port ? i_entry.tseen_b : i_entry.tseen_a;
   assign tseen_any = i_entry.tseen_a | i_entry.tseen_b;
 
   // ===========================================================================
@@ -87,11 +85,12 @@ module tbr_dd_window
         o_entry.trial  = 1'b0;
       end
       ROW_C3: begin
-        o_sub           = !tseen_own[pos];
+        o_sub           = !tseen_any[pos];
         o_host          = !i_entry.tstored[pos];
         refresh         = 1'b0;
         o_out_of_window = 1'b1;
         o_entry.tstored = i_entry.tstored | store_bit;
+        o_entry.tlast   = i_now;
         if (i_port) o_entry.tseen_b = i_entry.tseen_b | pos_bit;
         else o_entry.tseen_a = i_entry.tseen_a | pos_bit;
       end
@@ -109,6 +108,7 @@ module tbr_dd_window
         o_entry.tseen_a = (i_entry.tseen_a & ~trial_pass) | (i_port ? '0 : pos_bit);
         o_entry.tseen_b = (i_entry.tseen_b & ~trial_pass) | (i_port ? pos_bit : '0);
         o_entry.tstored = (i_entry.tstored & ~trial_pass) | store_bit;
+        o_entry.tlast   = i_now;
       end
     endcase
 

@@ -4,6 +4,8 @@
 
 // The entry is the only candidate, valid, live and the node's own, and no
 // write is in flight, so the decision reduces to the row and window rules.
+// The trial is always fresh, as the LAN skew stays under the trial life, and
+// whether the node is quiet is given by the harness.
 module tbr_dd_frame
   import tbr_pkg::*;
   import tbr_dd_pkg::*;
@@ -12,6 +14,7 @@ module tbr_dd_frame
     input  logic   [SEQ_W-1:0] i_seq,
     input  logic               i_port,
     input  logic               i_stored,
+    input  logic               i_quiet,
     output entry_t             o_entry,
     output logic               o_sub,
     output logic               o_host,
@@ -20,12 +23,18 @@ module tbr_dd_frame
 
   localparam logic [ENTRY_N-1:0] OWN = ENTRY_N'(1);
 
+  // The table time sits one tick past the last-seen time when the node is to
+  // be quiet, so the recent span of one tick misses it, and the fresh span
+  // covers every time.
+  logic        [    TIME_W-1:0] now;
   access_t                      acc;
   judge_t                       judge;
   write_t                       write;
   dd_verdict_t                  verdict;
   logic        [     CNT_N-1:0] event_count;
   logic        [AGED_INC_W-1:0] aged;
+
+  assign now = i_quiet ? i_entry.last + 1'b1 : i_entry.last;
 
   always_comb begin
     acc        = '0;
@@ -46,8 +55,10 @@ module tbr_dd_frame
       .i_own         (OWN),
       .i_live        (OWN),
       .i_own_entry   (i_entry),
-      .i_now         (i_entry.last),
-      .i_oldest      (i_entry.last),
+      .i_now         (now),
+      .i_oldest      (now),
+      .i_recent      (now),
+      .i_fresh       (now + 1'b1),
       .i_ahead_set_eq('0),
       .i_ahead_mac_eq(1'b0),
       .i_ahead       ('0),

@@ -15,7 +15,9 @@
 // the numbers of a restarted node do at full size for far longer than the
 // skew.
 //
-// The watched number of the new stream is chosen freely. Old frames that
+// Whether the node is quiet is free in every cycle, so a copy of the other
+// LAN may confirm the trial or leave it open. The watched number of the new
+// stream is chosen freely. Old frames that
 // carry it are other frames and are not counted, and a pass of the new
 // stream that moves it out of the window ends its history.
 module tbr_dd_restart_fv
@@ -27,7 +29,8 @@ module tbr_dd_restart_fv
     input logic             renewed,
     input logic [SEQ_W-1:0] seq,
     input logic             port,
-    input logic             stored
+    input logic             stored,
+    input logic             quiet
 );
 
   localparam int unsigned HALF = 1 << (SEQ_W - 1);
@@ -48,6 +51,7 @@ module tbr_dd_restart_fv
       .i_seq   (seq),
       .i_port  (port),
       .i_stored(stored),
+      .i_quiet (quiet),
       .o_entry (next_entry),
       .o_sub   (sub),
       .o_host  (host),

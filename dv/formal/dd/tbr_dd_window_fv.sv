@@ -21,7 +21,8 @@ module tbr_dd_window_fv
     input logic             go,
     input logic [SEQ_W-1:0] seq,
     input logic             port,
-    input logic             stored
+    input logic             stored,
+    input logic             quiet
 );
 
   localparam int unsigned HALF = 1 << (SEQ_W - 1);
@@ -47,6 +48,7 @@ module tbr_dd_window_fv
       .i_seq   (seq),
       .i_port  (port),
       .i_stored(stored),
+      .i_quiet (quiet),
       .o_entry (next_entry),
       .o_sub   (sub),
       .o_host  (host),

@@ -16,6 +16,8 @@ package tb_dd_pkg;
   localparam int M_LATENCY = 9;
   localparam int M_CLEAR = 256;
   localparam int M_SPACING = DD_LAT_MAX + 8;
+  localparam int M_QUIET = 100;
+  localparam int M_TRIAL_LIFE = 20;
 
   localparam logic [15:0] ADDR_CTRL = 16'h0000;
   localparam logic [15:0] ADDR_FORGET = 16'h0004;
@@ -124,6 +126,7 @@ package tb_dd_pkg;
     logic [15:0] tbase;
     bit [63:0]   tseen[2];
     bit [63:0]   tstored;
+    longint      tlast;
   } node_t;
 
   typedef struct {
@@ -294,6 +297,7 @@ package tb_dd_pkg;
         n.tseen[0] = 0;
         n.tseen[1] = 0;
         n.tstored  = 0;
+        n.tlast    = 0;
         if (pick_b >= 0) bank[pick_b][h[pick_b]][pick_w] = n;
         else stash[pick_i] = n;
       end
@@ -306,10 +310,14 @@ package tb_dd_pkg;
       logic [15:0] d;
       logic [15:0] ta;
       logic [15:0] td;
-      a  = s - n.base;
-      d  = n.base - s;
-      ta = s - n.tbase;
-      td = n.tbase - s;
+      bit          open;
+      bit          quiet;
+      a     = s - n.base;
+      d     = n.base - s;
+      ta    = s - n.tbase;
+      td    = n.tbase - s;
+      open  = n.trial && (now - n.tlast <= M_TRIAL_LIFE);
+      quiet = (now - n.last >= M_QUIET);
       if (d <= 63) begin
         last_row  = ROW_C1;
         sub       = !n.seen[d];
@@ -318,7 +326,7 @@ package tb_dd_pkg;
         if (st) n.stored[d] = 1;
         n.trial = 0;
         n.last  = now;
-      end else if (n.trial && td <= 63 && n.tseen[1-port][td]) begin
+      end else if (open && td <= 63 && n.tseen[1-port][td] && quiet) begin
         last_row   = ROW_C2;
         n.base     = n.tbase;
         n.seen     = n.tseen[0] | n.tseen[1];
@@ -329,12 +337,13 @@ package tb_dd_pkg;
         if (st) n.stored[td] = 1;
         n.trial = 0;
         n.last  = now;
-      end else if (n.trial && td <= 63) begin
+      end else if (open && td <= 63) begin
         last_row          = ROW_C3;
-        sub               = !n.tseen[port][td];
+        sub               = !(n.tseen[0][td] || n.tseen[1][td]);
         host              = !n.tstored[td];
         n.tseen[port][td] = 1;
         if (st) n.tstored[td] = 1;
+        n.tlast = now;
       end else if (a >= 1 && a <= 32767) begin
         last_row    = ROW_C4;
         sub         = 1;
@@ -350,7 +359,7 @@ package tb_dd_pkg;
         last_row = ROW_C5;
         sub      = 1;
         host     = 1;
-        if (n.trial && ta >= 1 && ta <= 32767) begin
+        if (open && ta >= 1 && ta <= 32767) begin
           for (int k = 0; k < 2; k++) n.tseen[k] = (ta >= 64) ? 64'h0 : (n.tseen[k] << ta);
           n.tstored = (ta >= 64) ? 64'h0 : (n.tstored << ta);
         end else begin
@@ -362,6 +371,7 @@ package tb_dd_pkg;
         n.tbase          = s;
         n.tseen[port][0] = 1;
         n.tstored[0]     = st;
+        n.tlast          = now;
       end
       if (!sub) count[C_DUP]++;
       if (last_row == ROW_C3 || last_row == ROW_C5) count[C_OOW]++;

@@ -84,9 +84,11 @@ task automatic t_rows();
   one(1, m, 101, 1, 0, 0, "C1 after C4");
   one(1, m, 37, 1, 1, 1, "C5 fell out of the window");
   one(0, m, 300, 1, 1, 1, "C4 ahead by 199");
+
+  // C3 and C2, the node quiet since its last live frame
+  advance_ms(M_QUIET);
   one(1, m, 101, 1, 1, 1, "C5 opens a trial");
 
-  // C3 and C2
   one(1, m, 101, 1, 0, 0, "C3 repeat on the same LAN");
   one(1, m, 102, 1, 1, 1, "C5 trial moves ahead");
   one(0, m, 101, 1, 0, 0, "C2 other LAN confirms");
@@ -96,6 +98,7 @@ task automatic t_rows();
 
   // a trial that falls behind its own window opens anew
   one(0, m, 1000, 1, 1, 1, "C4");
+  advance_ms(M_QUIET);
   one(0, m, 500, 1, 1, 1, "C5 opens");
   one(0, m, 400, 1, 1, 1, "C5 behind the trial reopens");
   one(1, m, 500, 1, 1, 1, "C5 500 fell out of the trial");
@@ -155,7 +158,7 @@ task automatic t_s5();
   longint        t0;
   m = 48'h0200_0000_3000;
   for (int s = 4990; s <= 5000; s++) send_pair(m, 16'(s), 0);
-  drain();
+  advance_ms(M_QUIET);
 
   // restart at 0, one frame every 1,500 cycles, B 12 us (6,900 cycles) behind
   t0 = cycle + 10;
@@ -641,7 +644,7 @@ task automatic t_model_cases();
   // trial window, so the trial rows come first and no frame is delivered twice.
   m = 48'h0200_0000_8000;
   send_pair(m, 16'd1001, 0);
-  drain();
+  advance_ms(M_QUIET);
   one(0, m, 16'(1001 + 32768), 1, 1, 1, "half space: C5 opens the trial");
   one(1, m, 16'(1001 + 32767), 1, 1, 1, "half space: C3 before C4");
   one(1, m, 16'(1001 + 32768), 1, 0, 0, "half space: C2 confirms");
@@ -655,6 +658,7 @@ task automatic t_model_cases();
   one(1, m, 16'd4900, 1, 1, 1, "backlog: C5 opens a trial");
   one(0, m, 16'd5001, 1, 1, 1, "backlog: C4 closes the trial");
   one(1, m, 16'd5001, 1, 0, 0, "backlog: live copy");
+  advance_ms(M_QUIET);
   one(0, m, 16'd4895, 1, 1, 1, "restart: C5 opens a new trial");
   one(1, m, 16'd4895, 1, 0, 0, "restart: C2 confirms 4,895");
   for (int s = 4896; s <= 4900; s++) begin
@@ -696,23 +700,30 @@ endtask
 
 // The lagging LAN delivers frame n after the leading LAN has delivered frame
 // n + skew. Every frame of the old and the new stream must reach the host and
-// supervision exactly once, from the leading LAN.
+// supervision exactly once, from the leading LAN. Each skew runs once with the
+// node quiet before it restarts, so the lagging LAN confirms the trial, and
+// once right after the old stream, so the trial is followed unconfirmed.
 task automatic t_restart_skew();
   int skews[4] = '{15, 16, 40, 63};
   foreach (skews[k]) begin
-    for (int lead = 0; lead < PORT_N; lead++) begin
+    for (int scenario = 0; scenario < 2 * PORT_N; scenario++) begin
+      int          lead;
+      bit          quiet;
       logic [47:0] m;
       int          skew;
       int          length;
       int          host_n [int];
       int          sub_n  [int];
       longint      at;
+      lead   = scenario % PORT_N;
+      quiet  = scenario / PORT_N;
       skew   = skews[k];
       length = skew + 40;
       m      = random_mac();
       log_q.delete();
       for (int s = 4990; s <= 5000; s++) send_pair(m, 16'(s), 0);
       drain();
+      if (quiet) advance_ms(M_QUIET);
       log_q.delete();
 
       at = cycle + 4;
@@ -742,14 +753,15 @@ task automatic t_restart_skew();
         sub_n[s]  += log_q[i].v.sub;
         if (log_q[i].port == lead) begin
           check(log_q[i].v.host && log_q[i].v.sub, $sformatf(
-                "skew %0d lead %0d: leading copy of %0d refused", skew, lead, s));
+                "skew %0d lead %0d quiet %0d: leading copy of %0d refused", skew, lead, quiet, s));
         end
       end
       for (int s = 0; s < length; s++) begin
         check(host_n.exists(s) && host_n[s] == 1 && sub_n[s] == 1, $sformatf(
-              "skew %0d lead %0d: frame %0d reached the host %0d and supervision %0d times",
+              "skew %0d lead %0d quiet %0d: frame %0d reached the host %0d and supervision %0d times",
               skew,
               lead,
+              quiet,
               s,
               host_n.exists(s) ? host_n[s] : 0,
               sub_n.exists(s) ? sub_n[s] : 0
@@ -803,6 +815,92 @@ task automatic t_vlan();
 endtask
 
 // ===========================================================================
+// Late pair, stale trial and restart before the node is quiet
+// ===========================================================================
+
+// Both copies of frame 1,000 come 100 frames late while the node is live. The
+// first opens a trial and is delivered again, as any frame behind the window
+// is, and the second must not confirm it: the window stays at 1,100, so the
+// late copy of 1,100 and the frames after it are delivered once.
+task automatic t_late_pair();
+  logic [47:0] m;
+  m = 48'h0200_0000_9000;
+  for (int s = 1000; s < 1100; s++) send_pair(m, 16'(s), 0);
+  send_one(0, m, 16'd1100);
+  drain();
+  one(0, m, 16'd1000, 1, 1, 1, "late pair: A copy behind the window");
+  one(1, m, 16'd1000, 1, 0, 0, "late pair: B copy is a duplicate");
+  one(1, m, 16'd1100, 1, 0, 0, "late pair: B copy of 1,100 is still a duplicate");
+  one(0, m, 16'd1101, 1, 1, 1, "late pair: next frame on A");
+  one(1, m, 16'd1101, 1, 0, 0, "late pair: next frame on B");
+
+  // the same with LAN B first
+  for (int s = 1102; s < 1200; s++) send_pair(m, 16'(s), 0);
+  drain();
+  one(1, m, 16'd1110, 1, 1, 1, "late pair B first: B copy behind the window");
+  one(0, m, 16'd1110, 1, 0, 0, "late pair B first: A copy is a duplicate");
+  one(0, m, 16'd1199, 1, 0, 0, "late pair B first: window stayed at 1,199");
+  check_counters();
+endtask
+
+// LAN B returns with a backlog tail after the node has gone silent, which
+// leaves a trial of old numbers with LAN B's bits. The node reboots after
+// more than the quiet time and restarts at a number inside that trial, first
+// on LAN A. The trial has had no decision for longer than its life, so the
+// first copy opens a new trial instead of confirming the old one.
+task automatic t_stale_trial();
+  logic [47:0] m;
+  m = 48'h0200_0000_9100;
+  for (int s = 5000; s < 5100; s++) send_pair(m, 16'(s), 0);
+  drain();
+  for (int s = 4990; s < 5000; s++) one(1, m, 16'(s), 1, 1, 1, "backlog tail on B");
+  advance_ms(M_QUIET + 50);
+  one(0, m, 16'd4995, 1, 1, 1, "restart: A4995 reaches host and supervision");
+  one(1, m, 16'd4995, 1, 0, 0, "restart: B4995 confirms");
+  for (int s = 4996; s < 5010; s++) begin
+    one(0, m, 16'(s), 1, 1, 1, $sformatf("restart: A%0d delivered", s));
+    one(1, m, 16'(s), 1, 0, 0, $sformatf("restart: B%0d once", s));
+  end
+
+  // a trial of the same kind within its life still counts
+  for (int s = 5010; s < 5110; s++) send_pair(m, 16'(s), 0);
+  drain();
+  advance_ms(M_QUIET);
+  one(1, m, 16'd4000, 1, 1, 1, "restart within the trial life: B opens the trial");
+  advance_ms(M_TRIAL_LIFE);
+  one(0, m, 16'd4000, 1, 0, 0, "restart within the trial life: A confirms");
+  one(0, m, 16'd4001, 1, 1, 1, "restart within the trial life: next frame");
+  check_counters();
+endtask
+
+// A node restarts without the quiet time, LAN B two frames behind. Its trial
+// is followed with each pair delivered once, and once the main window has
+// been quiet for the quiet time the next copy of the lagging LAN confirms it.
+// Ticks come between the frames, well inside the trial life.
+task automatic t_quick_restart();
+  logic [47:0] m;
+  m = 48'h0200_0000_9200;
+  for (int s = 3000; s < 3010; s++) send_pair(m, 16'(s), 0);
+  drain();
+  for (int s = 0; s < 30; s++) begin
+    send_one(0, m, 16'(s));
+    drain();
+    check(seen_v[0].sub && seen_v[0].host, $sformatf("quick restart: A%0d delivered", s));
+    if (s >= 2) begin
+      send_one(1, m, 16'(s - 2));
+      drain();
+      check(!seen_v[1].sub && !seen_v[1].host, $sformatf("quick restart: B%0d discarded", s - 2));
+    end
+    advance_ms(6);
+  end
+  check(model.row_hits.exists(ROW_C2) && model.row_hits[ROW_C2] == 1,
+        "quick restart: the trial was confirmed once");
+  one(1, m, 16'd28, 1, 0, 0, "quick restart: B28 discarded");
+  one(1, m, 16'd30, 1, 1, 1, "quick restart: B30 delivered in the main window");
+  check_counters();
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -827,6 +925,9 @@ task automatic run_test(string name);
     "reboot":      t_reboot();
     "restart_skew": t_restart_skew();
     "vlan":        t_vlan();
+    "late_pair":   t_late_pair();
+    "stale_trial": t_stale_trial();
+    "quick_restart": t_quick_restart();
     "backlog":     t_backlog();
     "aging":       t_aging();
     "aged_access": t_aged_access();
