@@ -526,7 +526,8 @@ Model checking
 Two Murphi models in ``dv/murphi`` check the decision rules and the decision
 pipeline. ``make model`` runs both through ``dv/murphi/run.sh``. The table
 lists what each model holds, what it checks and what it leaves out, with the
-size and time of a run on two threads.
+size and time of a run (``dd_pipe`` on two threads, ``dd_msg`` on eight
+threads of a shared, loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -543,21 +544,35 @@ size and time of a run on two threads.
        may pass the one ahead of it once. While a new stream is not yet
        confirmed, the sender keeps every copy in flight less than a window
        behind the newest frame, so the LAN skew reaches the whole window and
-       no more. One copy may be lost, one LAN may go out and return with a
-       backlog of up to six frames, and the node may restart once.
-       774,329 states in 177 s.
+       no more. One LAN may go out, keep a backlog of up to two frames, drop
+       the rest and return. In runs without an outage, both copies of one
+       frame may be held back while later copies pass them. In runs without
+       a held pair the node may restart once, before or after it has been
+       quiet, and one copy may be lost before any outage or held pair. No copy falls more than seven frames behind
+       the next frame. Time is two flags of the entry, quiet and a fresh
+       trial, which rules of their own set and clear within the bounds of
+       section Decision rules: the node turns quiet only with no copy in
+       flight, and restarts only once the trial of its old stream has aged.
+       4,951,355 states in 233 s.
      - A frame among the last four sent reaches the host (``host_accept``
        with ``stored``) and supervision at most once. The first stored copy
        of every frame reaches the host and the first copy supervision. The
-       window never moves to an older stream, no trial of an older stream is
-       confirmed, and an open trial stays a window to half the number space
-       behind base. A message that its state does not expect is an error.
-       No deadlock.
-     - Time: expiry appears only as a reboot longer than the forget time,
-       which forgets the entry. A second restart, cut to keep the run under
-       five minutes (with two restarts the run passed 2,400,000 states in
-       seven minutes without an error and was stopped). Other nodes and the
-       table.
+       window never moves to an older stream, no trial of an older stream or
+       of older numbers of the running stream is confirmed, and an open trial
+       stays a window to half the number space behind base. A message that
+       its state does not expect is an error. No deadlock.
+     - Time beyond the two flags: expiry appears only as a reboot longer
+       than the forget time, which forgets the entry. A second restart, cut
+       to keep the run under five minutes (with two restarts the run passed
+       2,400,000 states in seven minutes without an error and was stopped).
+       The node turning quiet with copies in flight (``dd_quick_restart``
+       tests it), a loss once an outage or a held pair has begun, a restart
+       in a run with a held pair, an outage or a held pair after the restart,
+       and a backlog of more than two frames; these were cut to keep
+       the run under five minutes (with a backlog of six frames, losses and
+       restarts in every run and one copy held on each LAN at any time, the
+       run passed 4,400,000 states in seven minutes and was stopped). Other
+       nodes and the table.
    * - ``dd_pipe``
      - The pipeline cycle by cycle from the request register to the write:
        RAMs that return old data in their write cycle, the write log, the
@@ -579,9 +594,10 @@ size and time of a run on two threads.
        live while its age is 0. With two ticks and an age of 1 the run passed
        1,630,000 states in 15 minutes without an error and was stopped.
 
-While the rules were settled, the message model found the cases below. Each
-has a test in ``dd_model_cases``, and the review cases have theirs in
-``dd_directed`` (S2, S5).
+While the rules were settled, the message model found the cases below. A
+case whose row names no test is tested in ``dd_model_cases``, except the
+outage during a restart and the restart within TRIAL_LIFE of a late copy,
+which have no test. The review cases have theirs in ``dd_directed`` (S2, S5).
 
 .. list-table::
    :header-rows: 1
@@ -630,6 +646,20 @@ has a test in ``dd_model_cases``, and the review cases have theirs in
    * - An outage of one LAN during a restart makes the skew unbounded.
      - As a skew larger than the window. The model starts no outage before
        the new stream is confirmed.
+   * - With the confirm taken at any time, one copy of each LAN held back
+       while later copies passed (a pair late on both LANs) confirmed a trial
+       of older numbers of the running stream, and the window moved back.
+     - A trial confirms only once the node has been quiet for QUIET
+       (``dd_late_pair``).
+   * - With the trial taken as open at any age, a backlog that returned
+       after the node went silent left a trial, and a restart inside it was
+       confirmed from the backlog's bits, so new frames were discarded.
+     - A trial without a decision for TRIAL_LIFE is closed
+       (``dd_stale_trial``).
+   * - A node restarting within TRIAL_LIFE of a late copy of its old stream
+       met the late copy's trial and confirmed it.
+     - A limit of the rules. The model restarts only TRIAL_LIFE after the
+       last late or backlog copy.
 
 The pipeline model found one case when the decision was split over two
 stages. The decide stage judged the entry written by the access ahead with
@@ -650,7 +680,11 @@ invalidation of the node's own expired entry (two valid entries hold one
 node). On the two-stage decision, two faults were run again: without the
 bypass of the decide stage the run fails after 2,806 states (a verdict
 differs from the golden table), and with a sweep taken while a request is
-registered it fails after 7,759 states (the verdict latency is not fixed).
+registered it fails after 7,759 states (the verdict latency is not fixed). On
+the message model with the quiet rule and the trial life, a confirm that does
+not wait for the node to be quiet fails after 47,376 states (a held pair
+confirms a trial of older numbers), and a trial taken as open at any age fails
+after 1,422,714 states (a restart confirms the trial of a backlog).
 
 Proofs
 ~~~~~~

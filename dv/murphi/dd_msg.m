@@ -9,6 +9,14 @@
 -- window with a seen bit per LAN and a stored bit. As in the RTL, the bit of
 -- sequence number s sits at position s mod WIN_N (s mod TRIAL_N in the trial
 -- window), and moving a window clears the positions that it passes.
+--
+-- Time enters as two flags of the entry. quiet is set once the main window
+-- has gone QUIET without a refresh, and tfresh is cleared once the trial has
+-- gone LIFE without a decision. The LAN delay, a backlog or a late copy
+-- included, stays under QUIET - LIFE, so QUIET passes only with no copy in
+-- flight. The skew of the two copies of a frame stays under LIFE, so LIFE
+-- passes only with no copy in flight on a LAN that is up. A node restarts only
+-- once the trial of its old stream has aged.
 
 const
   SEQ_N   : 32;   -- sequence modulus
@@ -16,10 +24,13 @@ const
   WIN_N   : 4;    -- main window
   TRIAL_N : 4;    -- trial window, as wide as the main window
   SKEW_N  : 4;    -- live copies in flight on one LAN
-  QUEUE_N : 6;    -- LAN queue, backlog included
+  QUEUE_N : 4;    -- LAN queue, as deep as SKEW_N
+  BACKLOG : 2;    -- backlog of a LAN that is out
+  AGED_N  : 7;    -- a copy, backlog or late, falls less far behind the next frame
   EPOCH_N : 2;    -- the first stream and one restart
   LOSS_N  : 1;    -- copies lost in one run
   OUTAGE_N: 1;    -- LAN outages in one run
+  HOLD_N  : 1;    -- pairs held back late on both LANs
 
 type
   seq_t   : 0..SEQ_N-1;
@@ -31,6 +42,11 @@ type
   copy_t : record
     seq   : seq_t;
     epoch : epoch_t;
+  end;
+
+  late_t : record
+    valid : boolean;
+    item  : copy_t;
   end;
 
   queue_t : record
@@ -52,6 +68,8 @@ var
   outage_n  : 0..OUTAGE_N;
   loss_n    : 0..LOSS_N;
   lan       : array [lan_t] of queue_t;
+  late      : array [lan_t] of late_t;   -- a copy overtaken by any number of others
+  hold_n    : 0..HOLD_N;
 
   -- receiver node entry
   valid     : boolean;
@@ -62,6 +80,8 @@ var
   tbase     : seq_t;
   tseen     : array [lan_t] of trial_t;
   tstored   : trial_t;
+  quiet     : boolean;   -- no main-window refresh for QUIET
+  tfresh    : boolean;   -- a trial decision within LIFE
 
   -- ghost state
   host_done   : flags_t;   -- a copy of the frame reached the host ring
@@ -98,8 +118,33 @@ begin
         endif;
       endif;
     endfor;
+    if late[l].valid & late[l].item.seq = c.seq & late[l].item.epoch = c.epoch then
+      return true;
+    endif;
   endfor;
   return false;
+end;
+
+function any_in_flight() : boolean;
+begin
+  for l : lan_t do
+    if lan[l].cnt > 0 | late[l].valid then return true; endif;
+  endfor;
+  return false;
+end;
+
+function up_in_flight() : boolean;
+begin
+  for l : lan_t do
+    if !outage[l] & lan[l].cnt > 0 then return true; endif;
+    if late[l].valid then return true; endif;
+  endfor;
+  return false;
+end;
+
+procedure refresh();
+begin
+  quiet := false;
 end;
 
 procedure clear_trial();
@@ -109,6 +154,7 @@ begin
   undefine tseen;
   undefine tstored;
   undefine tbase_epoch;
+  undefine tfresh;
 end;
 
 procedure pop(l : lan_t; pos : qidx_t);
@@ -148,6 +194,7 @@ begin
         lan[l].item[i].seq := dist(lan[l].item[i].seq, k);
       endif;
     endfor;
+    if late[l].valid then late[l].item.seq := dist(late[l].item.seq, k); endif;
   endfor;
   if !isundefined(last_sent) then last_sent := dist(last_sent, k); endif;
   if valid then
@@ -198,6 +245,7 @@ var
   sub_acc      : boolean;
   host_acc     : boolean;
   tany         : trial_t;
+  fresh        : boolean;
 begin
   if c.epoch > epoch then
     error "copy from a stream not yet started";
@@ -214,12 +262,16 @@ begin
     seen[pos] := true;
     stored[pos] := st;
     clear_trial();
+    refresh();
     sub_acc := true;
     host_acc := true;
   else
     a := dist(c.seq, base);
     d := dist(base, c.seq);
-    if trial then
+    -- a trial without a decision for LIFE counts as closed
+    fresh := trial;
+    if trial then fresh := tfresh; endif;
+    if fresh then
       ta := dist(c.seq, tbase);
       td := dist(tbase, c.seq);
     else
@@ -234,9 +286,11 @@ begin
       seen[pos] := true;
       stored[pos] := stored[pos] | st;
       clear_trial();
+      refresh();
 
-    elsif trial & td < TRIAL_N & tseen[1 - l][tpos] then
-      -- C2: the other LAN confirms, the trial becomes the main window
+    elsif fresh & td < TRIAL_N & tseen[1 - l][tpos] & quiet then
+      -- C2: the other LAN confirms a trial of a quiet node, the trial becomes
+      -- the main window
       if tbase_epoch <= base_epoch then
         error "a trial of an old stream was confirmed";
       endif;
@@ -257,13 +311,15 @@ begin
       seen[pos] := true;
       stored[pos] := stored[pos] | st;
       clear_trial();
+      refresh();
 
-    elsif trial & td < TRIAL_N then
-      -- C3: trial window, not seen on the other LAN
-      sub_acc := !tseen[l][tpos];
+    elsif fresh & td < TRIAL_N then
+      -- C3: trial window, no confirm
+      sub_acc := !(tseen[0][tpos] | tseen[1][tpos]);
       host_acc := !tstored[tpos];
       tseen[l][tpos] := true;
       tstored[tpos] := tstored[tpos] | st;
+      tfresh := true;
 
     elsif a >= 1 & a < HALF then
       -- C4: ahead, clear the positions passed
@@ -281,12 +337,13 @@ begin
       base := c.seq;
       base_epoch := c.epoch;
       clear_trial();
+      refresh();
       sub_acc := true;
       host_acc := true;
 
     elsif d <= HALF then
       -- C5: behind the window, extend the trial or open a new one
-      if trial & ta >= 1 & ta < HALF then
+      if fresh & ta >= 1 & ta < HALF then
         for i : 0..TRIAL_N-1 do
           if ta >= TRIAL_N | (dist(i, tbase) % TRIAL_N >= 1 & dist(i, tbase) % TRIAL_N <= ta) then
             tseen[0][i] := false;
@@ -306,6 +363,7 @@ begin
       tbase_epoch := c.epoch;
       tseen[l][tpos] := true;
       tstored[tpos] := st;
+      tfresh := true;
       sub_acc := true;
       host_acc := true;
 
@@ -346,13 +404,17 @@ begin
   epoch := 0;
   outage_n := 0;
   loss_n := 0;
+  hold_n := 0;
   for l : lan_t do
     outage[l] := false;
     lan[l].cnt := 0;
     lan[l].passed := false;
     undefine lan[l].item;
+    late[l].valid := false;
+    undefine late[l].item;
   endfor;
   valid := false;
+  undefine quiet;
   undefine base;
   undefine seen;
   undefine stored;
@@ -373,11 +435,23 @@ begin
   c.seq := next_seq;
   c.epoch := epoch;
   if in_flight(c) then return false; endif;
+  -- a new stream comes no closer to the old window than its start until the
+  -- node has been quiet, and then the next pair confirms it
+  if valid & base_epoch != epoch & !quiet & dist(base, next_seq) < WIN_N + SKEW_N + 1 + LOSS_N then
+    return false;
+  endif;
   for l : lan_t do
-    if outage[l] then
-      if lan[l].cnt >= QUEUE_N then return false; endif;
-    else
-      if lan[l].cnt >= SKEW_N then return false; endif;
+    if !outage[l] & lan[l].cnt >= SKEW_N then return false; endif;
+    -- a copy falls at most AGED_N behind, a backlog or late copy included
+    if late[l].valid then
+      if late[l].item.epoch = epoch & dist(next_seq, late[l].item.seq) >= AGED_N then
+        return false;
+      endif;
+    endif;
+    if lan[l].cnt > 0 then
+      if lan[l].item[0].epoch = epoch & dist(next_seq, lan[l].item[0].seq) >= AGED_N then
+        return false;
+      endif;
     endif;
     -- keep every live copy within half the sequence space of the newest, and
     -- while a new stream is not yet confirmed, within the window
@@ -404,9 +478,12 @@ var
 begin
   c.seq := next_seq;
   c.epoch := epoch;
+  -- a LAN that is out keeps a backlog of BACKLOG copies and drops the rest
   for l : lan_t do
-    lan[l].item[lan[l].cnt] := c;
-    lan[l].cnt := lan[l].cnt + 1;
+    if !outage[l] | lan[l].cnt < BACKLOG then
+      lan[l].item[lan[l].cnt] := c;
+      lan[l].cnt := lan[l].cnt + 1;
+    endif;
   endfor;
   host_done[epoch][next_seq] := false;
   sub_done[epoch][next_seq] := false;
@@ -417,10 +494,13 @@ end;
 -- A short reboot keeps the receiver entry. A reboot takes far longer than the
 -- LAN delay, so no copy of the old stream is in flight. The new stream starts
 -- far enough from the window that it cannot reach it before the other LAN
--- confirms it (skew, one pass and one loss).
+-- confirms it (skew, one pass and one loss). The node may restart before or
+-- after QUIET has passed, but LIFE after the last old copy that fell behind
+-- the window.
 ruleset r : seq_t do
   rule "restart short"
     epoch < EPOCH_N - 1 & lan[0].cnt = 0 & lan[1].cnt = 0 & !outage[0] & !outage[1] &
+    hold_n = 0 & !(trial & tfresh) &
     !isundefined(last_sent) & dist(last_sent, r) >= WIN_N + SKEW_N + 1 + LOSS_N &
     (!valid | dist(base, r) >= WIN_N + SKEW_N + 1 + LOSS_N)
   ==>
@@ -433,12 +513,13 @@ endruleset;
 -- A long reboot is silent for longer than the forget time: the entry expires,
 -- and the first new sequence number does not matter.
 rule "restart long"
-    epoch < EPOCH_N - 1 & lan[0].cnt = 0 & lan[1].cnt = 0
+    epoch < EPOCH_N - 1 & lan[0].cnt = 0 & lan[1].cnt = 0 & hold_n = 0
   ==>
   begin
     epoch := epoch + 1;
     undefine last_sent;
     valid := false;
+    undefine quiet;
     undefine base;
     undefine seen;
     undefine stored;
@@ -447,14 +528,50 @@ rule "restart long"
   end;
 
 -- =============================================================================
+-- Time
+-- =============================================================================
+
+rule "QUIET passes"
+    valid & !quiet & !any_in_flight()
+  ==>
+  begin
+    quiet := true;
+  end;
+
+rule "LIFE passes"
+    trial & tfresh & !up_in_flight()
+  ==>
+  begin
+    tfresh := false;
+  end;
+
+-- =============================================================================
 -- LANs
 -- =============================================================================
+
+-- both copies of a frame of the running stream are held back and overtaken by
+-- any number of later copies
+rule "hold back pair"
+  hold_n < HOLD_N & outage_n = 0 & epoch = 0 & valid & base_epoch = epoch &
+  lan[0].cnt > 0 & lan[1].cnt > 0 & lan[0].item[0].epoch = epoch &
+  lan[1].item[0].epoch = epoch & lan[0].item[0].seq = lan[1].item[0].seq
+==>
+begin
+  for l : lan_t do
+    late[l].valid := true;
+    late[l].item := lan[l].item[0];
+    pop(l, 0);
+    lan[l].passed := false;
+  endfor;
+  hold_n := hold_n + 1;
+end;
 
 ruleset l : lan_t do
   -- an outage does not overlap the start of a new stream, whose copies must
   -- stay within the trial window of each other
   rule "outage starts"
-    outage_n < OUTAGE_N & !outage[0] & !outage[1] & valid & base_epoch = epoch & !trial
+    outage_n < OUTAGE_N & !outage[0] & !outage[1] & valid & base_epoch = epoch & !trial &
+    hold_n = 0 & epoch = 0
   ==>
   begin
     outage[l] := true;
@@ -488,8 +605,23 @@ ruleset l : lan_t do
     endruleset;
   endruleset;
 
+  ruleset st : boolean do
+    rule "late copy arrives"
+      late[l].valid & !outage[l]
+    ==>
+    var
+      c : copy_t;
+    begin
+      c := late[l].item;
+      late[l].valid := false;
+      undefine late[l].item;
+      decide(l, c, st);
+      retire(c);
+    end;
+  endruleset;
+
   rule "lose"
-    loss_n < LOSS_N & lan[l].cnt > 0
+    loss_n < LOSS_N & lan[l].cnt > 0 & hold_n = 0 & outage_n = 0
   ==>
   var
     c : copy_t;
