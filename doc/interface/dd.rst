@@ -553,7 +553,8 @@ threads of a shared, loaded machine).
        trial, which rules of their own set and clear within the bounds of
        section Decision rules: the node turns quiet only with no copy in
        flight, and restarts only once the trial of its old stream has aged.
-       4,951,355 states in 233 s.
+       4,951,355 states in 233 s (354 s in ``make model`` while the test
+       suite ran alongside).
      - A frame among the last four sent reaches the host (``host_accept``
        with ``stored``) and supervision at most once. The first stored copy
        of every frame reaches the host and the first copy supervision. The
