@@ -7,8 +7,42 @@ task automatic run_rx2_test(string name);
     "rx_vlan_rule":   test_rx_vlan_rule();
     "rx_reboot_skew": test_rx_reboot_skew();
     "rx_time_steps":  test_rx_time_steps();
+    "rx_dd_late_pair": test_rx_dd_late_pair();
     default:          run_sub2_test(name);
   endcase
+endtask
+
+// ===========================================================================
+// A pair late on both LANs
+// ===========================================================================
+
+// Both copies of RCT 1,000 come 100 frames late while the node is live. The
+// first is delivered again as a frame behind the window, the second is its
+// duplicate, and the window stays at 1,100, so LAN B's late copy of 1,100 and
+// the frames after it reach the host once.
+task automatic test_rx_dd_late_pair();
+  logic [63:0] key;
+  node_stream(700, 1000, 100, 0);
+  void'(rx_driver[0].queue_frame(prp_frame(700, 16'd1100, 0, 64), 7, 40, "A 1100"));
+  wait_rx_idle();
+  void'(rx_driver[0].queue_frame(prp_frame(700, 16'd1000, 0, 64), 7, 40, "late A 1000"));
+  wait_rx_idle();
+  void'(rx_driver[1].queue_frame(prp_frame(700, 16'd1000, 1, 64), 7, 40, "late B 1000"));
+  wait_rx_idle();
+  void'(rx_driver[1].queue_frame(prp_frame(700, 16'd1100, 1, 64), 7, 40, "B 1100"));
+  wait_rx_idle();
+  node_stream(700, 1101, 4, 0);
+  drain();
+
+  key = {node_mac(700), 16'd1000};
+  check(scoreboard.prp_delivered.exists(key) && scoreboard.prp_delivered[key] == 2,
+        "RCT 1000: delivered once in time and once behind the window");
+  for (int seq = 1100; seq <= 1104; seq++) begin
+    key = {node_mac(700), 16'(seq)};
+    check(scoreboard.prp_delivered.exists(key) && scoreboard.prp_delivered[key] == 1, $sformatf(
+          "RCT %0d reached the host %0d times", seq,
+          scoreboard.prp_delivered.exists(key) ? scoreboard.prp_delivered[key] : 0));
+  end
 endtask
 
 // ===========================================================================
