@@ -264,7 +264,7 @@ and the duplicate-discard specification. The table keeps the findings.
        (TRIAL_LIFE) counts as closed, so the restart opens a new trial. A
        backlog that returns later than QUIET − TRIAL_LIFE after the node
        stopped is outside the rules and stays a limit.
-     - ``dd_stale_trial``; ``make model`` (``dd_msg``, one-LAN outage with a
+     - ``dd_stale_trial``; ``make model`` (``dd_msg``, a one-LAN outage with a
        backlog, then a restart)
    * - V2
      - A pair of copies older than the window, late on both LANs, confirms a
@@ -276,8 +276,8 @@ and the duplicate-discard specification. The table keeps the findings.
        duplicates, so a late pair never moves base. A pair delayed on both
        LANs by more than QUIET is taken for a restart and delivered again.
      - ``dd_late_pair``, ``dd_quick_restart``, ``dd_restart_skew`` (quiet and
-       not quiet); ``make model`` (``dd_msg``, copies held back on both
-       LANs)
+       not quiet); top level ``rx_dd_late_pair``; ``make model`` (``dd_msg``,
+       a pair held back on both LANs)
    * - V3
      - The duplicate-discard proofs bounded at 20 cycles reach no second
        decision on a port and never the confirm rule.
