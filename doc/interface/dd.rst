@@ -315,7 +315,15 @@ after 150 ms of silence, LAN B 12 µs behind LAN A: A0, A1 and A2 are accepted
 is delivered once. A node that restarts sooner is followed in the trial, where
 the other LAN's copies are duplicates (C3), until it has been quiet for QUIET
 after its last main-window frame, and the next copy of the other LAN in the
-trial then confirms it.
+trial then confirms it. The trial window covers 64 numbers, as the main window
+does, so a restart is followed for every LAN skew that the main window
+follows: the copy of frame n on the later LAN may come after the copy of
+frame n + 63 on the earlier LAN. With a skew of 64 frames or more the later
+copy falls behind the trial, opens it again and is delivered a second time,
+as an out-of-window frame is in normal operation. A one-LAN backlog older than
+the window never confirms: it is delivered, counted out of window, never
+refreshes, and never moves base backwards. A live main window clears the
+trial (C1, C4).
 
 The quiet condition keeps copies that are late on both LANs from moving the
 window back. With base 1,100, a pair of frame 1,000 that both LANs delay
@@ -326,22 +334,15 @@ trial left by a one-LAN backlog from confirming a later restart. When LAN B
 returns with frames 4,990 to 4,999 after the node has gone silent at 5,099 and
 the node restarts at 4,995 after 150 ms, the trial has had no decision for
 more than TRIAL_LIFE, so A4995 opens a new trial and is delivered, and B4995
-confirms it. The trial window covers 64 numbers, as the main window
-does, so a restart is followed for every LAN skew that the main window
-follows: the copy of frame n on the later LAN may come after the copy of
-frame n + 63 on the earlier LAN. With a skew of 64 frames or more the later
-copy falls behind the trial, opens it again and is delivered a second time,
-as an out-of-window frame is in normal operation. A one-LAN backlog older than
-the window never confirms: it is delivered, counted out of window, never
-refreshes, and never moves base backwards. A live main window clears the
-trial (C1, C4).
+confirms it.
 
 The rules rest on bounds of the network and of the node. The two copies of a
 frame, and successive copies of one trial, must arrive within TRIAL_LIFE of
 each other. Every copy, a backlog included, must arrive within
-QUIET − TRIAL_LIFE of the node's newest frame. A node that restarts before it
-has been quiet for QUIET must be confirmed before its new numbers reach the
-main window. Outside these bounds, a pair delayed on both LANs by more than
+QUIET − TRIAL_LIFE of the node's newest frame. A node must restart at least
+TRIAL_LIFE after the last copy of its old stream that fell behind the window,
+and a node that restarts before it has been quiet for QUIET must be confirmed
+before its new numbers reach the main window. Outside these bounds, a pair delayed on both LANs by more than
 QUIET is taken for a restart and delivered again, and a backlog that returns
 later than QUIET − TRIAL_LIFE after the node stopped can leave a trial that a
 restart within TRIAL_LIFE of it confirms.
@@ -427,10 +428,11 @@ register and the update stage needs no bypass, so no state feeds back within
 one cycle. The decide stage takes the window row of an entry written by the
 access ahead from a register formed in that access's update stage, because
 the distances to base and tbase would otherwise start behind the choice
-between the written and the stored entry. The verdict formed in the update stage is held for 2, 1 or 0
-cycles, for a wait of 0, 1 or 2 cycles, so every verdict is on ``o_verdict``
-in R + 9. Frame ends of one port are at least ``DD_LAT_MAX`` + 8 cycles apart
-and about 390 cycles apart at line rate, so the table has ample throughput.
+between the written and the stored entry. The verdict formed in the update
+stage is held for 2, 1 or 0 cycles, for a wait of 0, 1 or 2 cycles, so every
+verdict is on ``o_verdict`` in R + 9. Frame ends of one port are at least
+``DD_LAT_MAX`` + 8 cycles apart and about 390 cycles apart at line rate, so the
+table has ample throughput.
 
 Each bank is four one-read one-write RAMs of 256 entries of 434 bits, one per
 way, each built from fourteen 128 x 64 register-file macros (112 macros in
@@ -548,8 +550,8 @@ threads of a shared, loaded machine).
        the rest and return. In runs without an outage, both copies of one
        frame may be held back while later copies pass them. In runs without
        a held pair the node may restart once, before or after it has been
-       quiet, and one copy may be lost before any outage or held pair. No copy falls more than seven frames behind
-       the next frame. Time is two flags of the entry, quiet and a fresh
+       quiet, and one copy may be lost before any outage or held pair. No
+       copy falls more than seven frames behind the next frame. Time is two flags of the entry, quiet and a fresh
        trial, which rules of their own set and clear within the bounds of
        section Decision rules: the node turns quiet only with no copy in
        flight, and restarts only once the trial of its old stream has aged.
@@ -647,7 +649,7 @@ which have no test. The review cases have theirs in ``dd_directed`` (S2, S5).
    * - An outage of one LAN during a restart makes the skew unbounded.
      - As a skew larger than the window. The model starts no outage before
        the new stream is confirmed.
-   * - With the confirm taken at any time, one copy of each LAN held back
+   * - With the confirm taken at any time, both copies of a frame held back
        while later copies passed (a pair late on both LANs) confirmed a trial
        of older numbers of the running stream, and the window moved back.
      - A trial confirms only once the node has been quiet for QUIET
@@ -659,8 +661,8 @@ which have no test. The review cases have theirs in ``dd_directed`` (S2, S5).
        (``dd_stale_trial``).
    * - A node restarting within TRIAL_LIFE of a late copy of its old stream
        met the late copy's trial and confirmed it.
-     - A limit of the rules. The model restarts only TRIAL_LIFE after the
-       last late or backlog copy.
+     - A limit of the rules. The model restarts only once the trial of the
+       old stream has had no decision for TRIAL_LIFE.
 
 The pipeline model found one case when the decision was split over two
 stages. The decide stage judged the entry written by the access ahead with
