@@ -210,10 +210,13 @@ one access. Each way and stash entry holds the fields below.
    * - tstored
      - 64
      - stored bit of each sequence number tbase − 63 to tbase
+   * - tlast
+     - 16
+     - table time of the latest decision in rows C3 and C5
 
 The bit of sequence number s sits at position s mod 64 of every bitmap, so
 moving a window clears the positions that it passes instead of shifting. An
-entry holds 418 bits.
+entry holds 434 bits.
 
 The table time T is a 16-bit count of ``i_tick_ms`` pulses since reset that
 wraps. An entry is live when it is valid and (T − last) mod 2^16 ≤ FORGET,
@@ -231,11 +234,16 @@ new (rows N1 and N2). Otherwise, with s the sequence number, l the request's
 port and all arithmetic modulo 2^16:
 
 * a = s − base and d = base − s
-* ta = s − tbase and td = tbase − s, used only when trial is set
+* ta = s − tbase and td = tbase − s, used only when the trial is open
 
-The first row that applies decides. "Refresh" sets last to T. An open trial
-is always between 64 and 32,768 behind base, because only C5 sets tbase and
-every row that moves base clears the trial.
+The trial is open when trial is set and T − tlast ≤ 20 (TRIAL_LIFE). A trial
+that has had no decision for longer counts as closed. The node is quiet when
+T − last ≥ 100 (QUIET), that is when its main window has had no refresh for
+100 ms. Both constants are in table time and fixed.
+
+The first row that applies decides. "Refresh" sets last to T, and "stamp"
+sets tlast to T. An open trial is always between 64 and 32,768 behind base,
+because only C5 sets tbase and every row that moves base clears the trial.
 
 .. list-table::
    :header-rows: 1
@@ -263,16 +271,17 @@ every row that moves base clears the trial.
      - not stored(s)
      - set seen(s), set stored(s) if ``stored``, trial clear, refresh
    * - C2
-     - trial set, td ≤ 63 and tseen of the other LAN set at s (confirm)
+     - trial open, td ≤ 63, tseen of the other LAN set at s and the node
+       quiet (confirm)
      - 0
      - not tstored(s)
      - base = tbase, seen = tseen A or tseen B, stored = tstored; then as C1;
        trial clear, refresh
    * - C3
-     - trial set and td ≤ 63
-     - not tseen l (s)
+     - trial open and td ≤ 63
+     - not (tseen A or tseen B)(s)
      - not tstored(s)
-     - set tseen l (s), set tstored(s) if ``stored``; no refresh;
+     - set tseen l (s), set tstored(s) if ``stored``; stamp, no refresh;
        OUT_OF_WINDOW counts
    * - C4
      - 1 ≤ a ≤ 32,767 (ahead)
@@ -284,10 +293,10 @@ every row that moves base clears the trial.
      - otherwise (64 ≤ d ≤ 32,768, behind the window)
      - 1
      - 1
-     - when trial is set and 1 ≤ ta ≤ 32,767: clear the trial bits of tbase + 1
-       to s (all when ta ≥ 64); otherwise clear all trial bits and set trial;
-       then tbase = s, set tseen l (s), tstored(s) = ``stored``; no refresh;
-       OUT_OF_WINDOW counts
+     - when the trial is open and 1 ≤ ta ≤ 32,767: clear the trial bits of
+       tbase + 1 to s (all when ta ≥ 64); otherwise clear all trial bits and
+       set trial; then tbase = s, set tseen l (s), tstored(s) = ``stored``;
+       stamp, no refresh; OUT_OF_WINDOW counts
 
 DUPLICATE counts every table decision with ``sub_accept`` clear (C1, C2,
 C3). Supervision therefore sees each (node, sequence number) once, and the
@@ -297,12 +306,16 @@ state 8 (``stored`` clear), LAN B's later copy gets ``sub_accept`` 0 and
 
 A node that restarts its sequence sends numbers far behind base. The first
 copy opens the trial window (C5) and is delivered, and further copies of one
-LAN extend it (C5) or repeat in it (C3). The first copy from the other LAN of
-a number in the trial window confirms it (C2): it is discarded as a duplicate
-and the trial becomes the main window. For example, with base 5,000 and the
-node restarted at 0, LAN B 12 µs behind LAN A: A0, A1 and A2 are accepted
+LAN extend it (C5) or repeat in it (C3). A rebooting node is silent for longer
+than QUIET, so the first copy from the other LAN of a number in the trial
+window confirms it (C2): it is discarded as a duplicate and the trial becomes
+the main window. For example, with base 5,000 and the node restarted at 0
+after 150 ms of silence, LAN B 12 µs behind LAN A: A0, A1 and A2 are accepted
 (C5), B0 confirms (C2, base becomes 2) and is discarded, and every later pair
-is delivered once. The trial window covers 64 numbers, as the main window
+is delivered once. A node that restarts sooner is followed in the trial, where
+the other LAN's copies are duplicates (C3), until it has been quiet for QUIET
+after its last main-window frame, and the next copy of the other LAN in the
+trial then confirms it. The trial window covers 64 numbers, as the main window
 does, so a restart is followed for every LAN skew that the main window
 follows: the copy of frame n on the later LAN may come after the copy of
 frame n + 63 on the earlier LAN. With a skew of 64 frames or more the later
@@ -311,6 +324,28 @@ as an out-of-window frame is in normal operation. A one-LAN backlog older than
 the window never confirms: it is delivered, counted out of window, never
 refreshes, and never moves base backwards. A live main window clears the
 trial (C1, C4).
+
+The quiet condition keeps copies that are late on both LANs from moving the
+window back. With base 1,100, a pair of frame 1,000 that both LANs delay
+opens a trial with its first copy (C5, delivered again as any frame behind the
+window is) and its second copy is a duplicate (C3), so the main window stays
+and frames 1,001 to 1,100 are not delivered again. The trial life keeps a
+trial left by a one-LAN backlog from confirming a later restart. When LAN B
+returns with frames 4,990 to 4,999 after the node has gone silent at 5,099 and
+the node restarts at 4,995 after 150 ms, the trial has had no decision for
+more than TRIAL_LIFE, so A4995 opens a new trial and is delivered, and B4995
+confirms it.
+
+The rules rest on bounds of the network and of the node. The two copies of a
+frame, and successive copies of one trial, must arrive within TRIAL_LIFE of
+each other. Every copy, a backlog included, must arrive within
+QUIET − TRIAL_LIFE of the node's newest frame. A node must restart at least
+TRIAL_LIFE after the last copy of its old stream that fell behind the window,
+and a node that restarts before it has been quiet for QUIET must be confirmed
+before its new numbers reach the main window. Outside these bounds, a pair delayed on both LANs by more than
+QUIET is taken for a restart and delivered again, and a backlog that returns
+later than QUIET − TRIAL_LIFE after the node stopped can leave a trial that a
+restart within TRIAL_LIFE of it confirms.
 
 Allocation (N1) picks the set with more free ways, bank 0 when both have the
 same number, and the lowest free way in it. When both sets have no free way,
@@ -373,12 +408,14 @@ The stages of an access taken in cycle A are listed below.
      - decide
      - the write in flight, that of the access taken in A − 2, is laid over
        the candidates, and an entry it writes is judged by the live rule at
-       the table time of the match stage; the hit, its entry, the window row
+       the table time of the match stage; the node entry is judged quiet and
+       its trial open at that table time; the hit, its entry, the window row
        and the placement of a new node are registered
    * - A + 4
      - update
      - the window update, the table write, the verdict and the counter events
-       are formed from registers only
+       are formed from registers only, and the window row of the written
+       entry is formed for the access then in the match stage
    * - A + 5
      - write
      - the ways and the stash are written
@@ -388,12 +425,16 @@ frame ending on both ports in one cycle (the usual case) is decided as if the
 two requests came far apart, port A first. Because accesses are at least two
 cycles apart, the write of the access ahead reaches the decide stage from a
 register and the update stage needs no bypass, so no state feeds back within
-one cycle. The verdict formed in the update stage is held for 2, 1 or 0
-cycles, for a wait of 0, 1 or 2 cycles, so every verdict is on ``o_verdict``
-in R + 9. Frame ends of one port are at least ``DD_LAT_MAX`` + 8 cycles apart
-and about 390 cycles apart at line rate, so the table has ample throughput.
+one cycle. The decide stage takes the window row of an entry written by the
+access ahead from a register formed in that access's update stage, because
+the distances to base and tbase would otherwise start behind the choice
+between the written and the stored entry. The verdict formed in the update
+stage is held for 2, 1 or 0 cycles, for a wait of 0, 1 or 2 cycles, so every
+verdict is on ``o_verdict`` in R + 9. Frame ends of one port are at least
+``DD_LAT_MAX`` + 8 cycles apart and about 390 cycles apart at line rate, so the
+table has ample throughput.
 
-Each bank is four one-read one-write RAMs of 256 entries of 418 bits, one per
+Each bank is four one-read one-write RAMs of 256 entries of 434 bits, one per
 way, each built from fourteen 128 x 64 register-file macros (112 macros in
 all). The stash is held in flops.
 
@@ -487,7 +528,8 @@ Model checking
 Two Murphi models in ``dv/murphi`` check the decision rules and the decision
 pipeline. ``make model`` runs both through ``dv/murphi/run.sh``. The table
 lists what each model holds, what it checks and what it leaves out, with the
-size and time of a run on two threads.
+size and time of a run (``dd_pipe`` on two threads, ``dd_msg`` on eight
+threads of a shared, loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -504,21 +546,36 @@ size and time of a run on two threads.
        may pass the one ahead of it once. While a new stream is not yet
        confirmed, the sender keeps every copy in flight less than a window
        behind the newest frame, so the LAN skew reaches the whole window and
-       no more. One copy may be lost, one LAN may go out and return with a
-       backlog of up to six frames, and the node may restart once.
-       774,329 states in 177 s.
+       no more. One LAN may go out, keep a backlog of up to two frames, drop
+       the rest and return. In runs without an outage, both copies of one
+       frame may be held back while later copies pass them. In runs without
+       a held pair the node may restart once, before or after it has been
+       quiet, and one copy may be lost before any outage or held pair. No
+       copy falls more than seven frames behind the next frame. Time is two flags of the entry, quiet and a fresh
+       trial, which rules of their own set and clear within the bounds of
+       section Decision rules: the node turns quiet only with no copy in
+       flight, and restarts only once the trial of its old stream has aged.
+       4,951,355 states in 233 s (354 s in ``make model`` while the test
+       suite ran alongside).
      - A frame among the last four sent reaches the host (``host_accept``
        with ``stored``) and supervision at most once. The first stored copy
        of every frame reaches the host and the first copy supervision. The
-       window never moves to an older stream, no trial of an older stream is
-       confirmed, and an open trial stays a window to half the number space
-       behind base. A message that its state does not expect is an error.
-       No deadlock.
-     - Time: expiry appears only as a reboot longer than the forget time,
-       which forgets the entry. A second restart, cut to keep the run under
-       five minutes (with two restarts the run passed 2,400,000 states in
-       seven minutes without an error and was stopped). Other nodes and the
-       table.
+       window never moves to an older stream, no trial of an older stream or
+       of older numbers of the running stream is confirmed, and an open trial
+       stays a window to half the number space behind base. A message that
+       its state does not expect is an error. No deadlock.
+     - Time beyond the two flags: expiry appears only as a reboot longer
+       than the forget time, which forgets the entry. A second restart, cut
+       to keep the run under five minutes (with two restarts the run passed
+       2,400,000 states in seven minutes without an error and was stopped).
+       The node turning quiet with copies in flight (``dd_quick_restart``
+       tests it), a loss once an outage or a held pair has begun, a restart
+       in a run with a held pair, an outage or a held pair after the restart,
+       and a backlog of more than two frames; these were cut to keep
+       the run under five minutes (with a backlog of six frames, losses and
+       restarts in every run and one copy held on each LAN at any time, the
+       run passed 4,400,000 states in seven minutes and was stopped). Other
+       nodes and the table.
    * - ``dd_pipe``
      - The pipeline cycle by cycle from the request register to the write:
        RAMs that return old data in their write cycle, the write log, the
@@ -540,9 +597,10 @@ size and time of a run on two threads.
        live while its age is 0. With two ticks and an age of 1 the run passed
        1,630,000 states in 15 minutes without an error and was stopped.
 
-While the rules were settled, the message model found the cases below. Each
-has a test in ``dd_model_cases``, and the review cases have theirs in
-``dd_directed`` (S2, S5).
+While the rules were settled, the message model found the cases below. A
+case whose row names no test is tested in ``dd_model_cases``, except the
+outage during a restart and the restart within TRIAL_LIFE of a late copy,
+which have no test. The review cases have theirs in ``dd_directed`` (S2, S5).
 
 .. list-table::
    :header-rows: 1
@@ -591,6 +649,20 @@ has a test in ``dd_model_cases``, and the review cases have theirs in
    * - An outage of one LAN during a restart makes the skew unbounded.
      - As a skew larger than the window. The model starts no outage before
        the new stream is confirmed.
+   * - With the confirm taken at any time, both copies of a frame held back
+       while later copies passed (a pair late on both LANs) confirmed a trial
+       of older numbers of the running stream, and the window moved back.
+     - A trial confirms only once the node has been quiet for QUIET
+       (``dd_late_pair``).
+   * - With the trial taken as open at any age, a backlog that returned
+       after the node went silent left a trial, and a restart inside it was
+       confirmed from the backlog's bits, so new frames were discarded.
+     - A trial without a decision for TRIAL_LIFE is closed
+       (``dd_stale_trial``).
+   * - A node restarting within TRIAL_LIFE of a late copy of its old stream
+       met the late copy's trial and confirmed it.
+     - A limit of the rules. The model restarts only once the trial of the
+       old stream has had no decision for TRIAL_LIFE.
 
 The pipeline model found one case when the decision was split over two
 stages. The decide stage judged the entry written by the access ahead with
@@ -611,7 +683,11 @@ invalidation of the node's own expired entry (two valid entries hold one
 node). On the two-stage decision, two faults were run again: without the
 bypass of the decide stage the run fails after 2,806 states (a verdict
 differs from the golden table), and with a sweep taken while a request is
-registered it fails after 7,759 states (the verdict latency is not fixed).
+registered it fails after 7,759 states (the verdict latency is not fixed). On
+the message model with the quiet rule and the trial life, a confirm that does
+not wait for the node to be quiet fails after 47,376 states (a held pair
+confirms a trial of older numbers), and a trial taken as open at any age fails
+after 1,422,714 states (a restart confirms the trial of a backlog).
 
 Proofs
 ~~~~~~
@@ -630,7 +706,9 @@ by any step and wraps without end. In ``dd_restart`` the entry starts in the
 steady state of the old stream, the last old copies arrive, and the new
 stream then comes in order on each LAN, with any losses and any skew up to
 the window. A reboot lasts far longer than the LAN delay, so every old copy
-arrives before the first new one. Until the other LAN confirms the trial,
+arrives before the first new one. Whether the node is quiet is free in every
+cycle, so a copy of the other LAN may confirm the trial or be a duplicate in
+it, and the trial is always within its life. Until the other LAN confirms the trial,
 the new numbers lie a window to half the number space behind the old base,
 which at full size holds for far longer than any skew.
 
