@@ -1,9 +1,10 @@
 # =============================================================================
-# Makefile : lint, test, elab, coverage, model, formal, mutants, synth
+# Makefile : lint, test, elab, coverage, model, formal, mutants, synth, pnr
 # =============================================================================
 
 include tools/tools.mk
 -include tools/synth.mk
+-include tools/pnr.mk
 
 BUILD     ?= build
 RTL_F     := rtl/tbr_prp.f
