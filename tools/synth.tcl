@@ -5,8 +5,9 @@
 # gatesyn tools/synth.tcl TOP OUT_DIR SDC KEEP_MODULES FILELIST..
 #   KEEP_MODULES: modules kept as hierarchy for area by unit ("" for none)
 # Environment: SYNTH_LIB_DIR (the ASAP7 NLDM folder), SYNTH_THREADS,
-# SYNTH_EFFORT (medium or high), and for trial runs SYNTH_BLACKBOX (modules
-# read for their ports only).
+# SYNTH_EFFORT (medium or high), for trial runs SYNTH_BLACKBOX (modules
+# read for their ports only), and for reduced sizes SYNTH_DEFINES and
+# SYNTH_PARAMETERS.
 
 lassign $argv top out_dir sdc_file keep_modules
 set file_lists [lrange $argv 4 end]
@@ -80,7 +81,21 @@ foreach list_file $file_lists {
   lappend sources {*}[list_files $list_file]
 }
 
-read_rtl -top $top {*}$sources
+# Reduced sizes: SYNTH_DEFINES holds macros (NAME or NAME=VALUE) and
+# SYNTH_PARAMETERS parameters of the top (NAME=VALUE).
+set size_options {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend size_options -define $define
+  }
+}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend size_options -parameter $parameter
+  }
+}
+
+read_rtl -top $top {*}$size_options {*}$sources
 if {[info exists ::env(SYNTH_BLACKBOX)]} {
   foreach module $::env(SYNTH_BLACKBOX) {
     read_rtl -blackbox $module
