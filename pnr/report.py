@@ -25,6 +25,8 @@ DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% u
 CELL_ROW = re.compile(r"^\s+(.+?)\s+(\d+)\s+(\d+(?:\.\d+)?)\s*$")
 DRC_COUNT = re.compile(r"Number of violations = (\d+)")
 MACRO_INSTANCE = re.compile(r"^\s*(fakeram\w*|fakeregfile\w*)\s+\S+\s*\(")
+PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+SDC_PORTS = re.compile(r"\[get_ports \{([^}]*)\}\]")
 
 
 class Miss(Exception):
@@ -133,6 +135,39 @@ def read_macros(netlist):
     return sum(1 for line in read_text(netlist).splitlines() if MACRO_INSTANCE.match(line))
 
 
+def read_port_delays(results_dir):
+    """Data ports of the routed netlist that lack a minimum or a maximum delay."""
+    ports = []
+    for line in read_text(results_dir / "6_final.v").splitlines():
+        match = PORT_DECLARATION.match(line)
+        if match:
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports.append(name)
+            else:
+                step = 1 if int(high) >= int(low) else -1
+                ports += [f"{name}[{bit}]" for bit in range(int(low), int(high) + step, step)]
+    if not ports:
+        raise Miss(f"no port read in {results_dir}/6_final.v")
+
+    clock_ports = set()
+    delays = {}
+    for line in read_text(results_dir / "6_final.sdc").splitlines():
+        names = [name for group in SDC_PORTS.findall(line) for name in group.split()]
+        if line.startswith("create_clock"):
+            clock_ports.update(names)
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            sides = {"min", "max"}
+            if " -min " in line and " -max " not in line:
+                sides = {"min"}
+            elif " -max " in line and " -min " not in line:
+                sides = {"max"}
+            for name in names:
+                delays.setdefault(name, set()).update(sides)
+    return [port for port in ports
+            if port not in clock_ports and delays.get(port, set()) != {"min", "max"}]
+
+
 def read_run(run_dir):
     """Figures of one run and the list of its misses."""
     unit = run_dir.name
@@ -147,6 +182,7 @@ def read_run(run_dir):
         ("wiring", lambda: read_wiring(report_dir)),
         ("cells", lambda: read_cells(log_dir)),
         ("macros", lambda: read_macros(results_dir / "6_final.v")),
+        ("undelayed", lambda: read_port_delays(results_dir)),
     )
     for key, reader in readers:
         try:
@@ -166,6 +202,11 @@ def read_run(run_dir):
                 )
     if run["drc"]:
         run["misses"].append(f"{run['drc']} router DRC violations")
+    if run["undelayed"]:
+        shown = ", ".join(run["undelayed"][:4])
+        run["misses"].append(
+            f"{len(run['undelayed'])} data ports without both a minimum and a maximum delay ({shown})"
+        )
     if run["wiring"] and run["wiring"][1]:
         run["misses"].append(f"{run['wiring'][1]} unrouted nets")
     return run
@@ -205,7 +246,8 @@ def write_summary(out_path, runs):
         "A run passes only when every net is routed, the router leaves no DRC",
         "violation, and no endpoint has negative setup or hold slack at the slow",
         "(WC) and fast (BC) corners, timed on the extracted parasitics of the",
-        "routed design.",
+        "routed design. Every port but the clocks must carry a minimum and a",
+        "maximum delay in the routed design's constraints.",
         "",
         "1. Runs",
         "=======",
@@ -259,10 +301,11 @@ def write_summary(out_path, runs):
             cell(wiring and wiring[0], "{:,}"),
             cell(wiring and wiring[1]),
             cell(run["drc"]),
+            cell(run["undelayed"] if run["undelayed"] is None else len(run["undelayed"])),
         ])
     lines += list_table(
-        "The table gives the signal nets of each unit, those left without a wire, and the DRC violations that the router reports at its end.",
-        ["Target", "Signal nets", "Unrouted nets", "DRC violations"],
+        "The table gives the signal nets of each unit, those left without a wire, the DRC violations that the router reports at its end, and the data ports that lack a minimum or a maximum delay.",
+        ["Target", "Signal nets", "Unrouted nets", "DRC violations", "Ports without delays"],
         rows,
     )
 
