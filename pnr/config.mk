@@ -49,15 +49,15 @@ export MACRO_PLACE_HALO = 2 2
 # -----------------------------------------------------------------------------
 
 # Units with macros get a lower cell share of the core, as the macros and
-# their halos take part of it.
-CORE_UTILIZATION_clk     = 50
-CORE_UTILIZATION_gmii_rx = 50
+# their halos take part of it. The publisher has no macro at its reduced size.
+CORE_UTILIZATION_clk      = 50
+CORE_UTILIZATION_gmii_rx  = 50
 CORE_UTILIZATION_classify = 45
-CORE_UTILIZATION_regs    = 30
-CORE_UTILIZATION_dd      = 40
-CORE_UTILIZATION_gpub    = 35
-CORE_UTILIZATION_tx      = 30
-CORE_UTILIZATION_gsub    = 35
+CORE_UTILIZATION_regs     = 30
+CORE_UTILIZATION_dd       = 40
+CORE_UTILIZATION_gpub     = 50
+CORE_UTILIZATION_tx       = 30
+CORE_UTILIZATION_gsub     = 35
 
 export CORE_UTILIZATION  ?= $(CORE_UTILIZATION_$(UNIT))
 export CORE_ASPECT_RATIO  = 1
