@@ -6,6 +6,8 @@
 # make pnr-<unit>       one unit into $(BUILD)/pnr/<unit>; fails on any miss
 # make pnr-summary      pnr/summary.rst from the runs in $(BUILD)/pnr
 #
+# run.txt names the last commit that changed rtl/.
+#
 # Layout settings are in pnr/config.mk, unit sizes in pnr/sizes.mk, and the
 # constraints in syn/tbr_unit.sdc. Each unit is synthesized by tools/synth.tcl
 # with the options of make synth-<unit> (same-polarity registers), and the
@@ -41,7 +43,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  results=$$run/results/asap7/$*/base; \
 	  echo "target make pnr-$*" > $$run/run.txt; \
 	  echo "size $(PNR_SIZE_$*)" >> $$run/run.txt; \
-	  echo "sources $$(git rev-parse --short HEAD)$$(git status --porcelain rtl | grep -q . \
+	  echo "sources $$(git log -1 --format=%h -- rtl)$$(git status --porcelain rtl | grep -q . \
 	    && echo ' with local changes in rtl/')" >> $$run/run.txt; \
 	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=medium \
 	  SYNTH_DEFINES="$(PNR_DEFINES_$*)" SYNTH_PARAMETERS="$(PNR_PARAMETERS_$*)" \
