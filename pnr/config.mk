@@ -55,7 +55,7 @@ export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(UNIT)),2 2)
 # -----------------------------------------------------------------------------
 
 # Units with macros get a lower cell share of the core, as the macros and
-# their halos take part of it. The publisher has no macro at its reduced size.
+# their halos take part of it.
 CORE_UTILIZATION_clk      = 50
 CORE_UTILIZATION_gmii_rx  = 50
 CORE_UTILIZATION_classify = 45
