@@ -42,13 +42,7 @@ MACRO_NAMES = fakeram7_2048x39     \
 export ADDITIONAL_LEFS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-
-# The subscriber's member RAM tiles are placed side by side with their pin
-# edges facing each other, and a 2 um channel left the router with metal
-# spacing faults at those pins, so they get wider halos.
-MACRO_PLACE_HALO_gsub = 6 6
-
-export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(UNIT)),2 2)
+export MACRO_PLACE_HALO = 2 2
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
