@@ -26,6 +26,7 @@ CELL_ROW = re.compile(r"^\s+(.+?)\s+(\d+)\s+(\d+(?:\.\d+)?)\s*$")
 DRC_COUNT = re.compile(r"Number of violations = (\d+)")
 MACRO_INSTANCE = re.compile(r"^\s*(fakeram\w*|fakeregfile\w*)\s+\S+\s*\(")
 PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+STOPPED_STEP = re.compile(r"\[\S*Makefile:\d+: do-(\S+?)\] Error")
 SDC_PORTS = re.compile(r"\[get_ports \{([^}]*)\}\]")
 
 
@@ -192,7 +193,8 @@ def read_run(run_dir):
             run["misses"].append(str(miss))
 
     if run["run"] and run["run"]["flow_status"] != "0":
-        run["misses"].append(f"the flow stopped with status {run['run']['flow_status']}")
+        run["misses"].insert(0, f"the flow stopped with status {run['run']['flow_status']}"
+                             f"{stopped_step(run_dir / 'flow.log')}")
     if run["timing"]:
         for (corner, check), figures in run["timing"].items():
             if figures["failing"] or figures["worst"] < 0:
@@ -209,7 +211,16 @@ def read_run(run_dir):
         )
     if run["wiring"] and run["wiring"][1]:
         run["misses"].append(f"{run['wiring'][1]} unrouted nets")
+    run["misses"] = list(dict.fromkeys(run["misses"]))
     return run
+
+
+def stopped_step(flow_log):
+    """The flow step that failed, as the flow's make names it."""
+    if not flow_log.is_file():
+        return ""
+    match = STOPPED_STEP.search(flow_log.read_text(errors="replace"))
+    return f" at step {match.group(1)}" if match else ""
 
 
 # =============================================================================
@@ -314,7 +325,7 @@ def write_summary(out_path, runs):
         lines += ["4. Misses", "=========", "", "The runs that fail miss the following checks.", ""]
         lines += [f"* ``{run['target']}``: {miss}" for run, miss in misses]
         lines.append("")
-    Path(out_path).write_text("\n".join(lines))
+    Path(out_path).write_text("\n".join(lines).rstrip("\n") + "\n")
 
 
 # =============================================================================
