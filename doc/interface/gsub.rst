@@ -484,9 +484,9 @@ parses and one whole word per cycle once it has left the PDU or the frame is
 not walked, so it keeps up with the port's average of one word per 18 cycles.
 A word of a frame that finds 31 words in the buffer is dropped, the frame's
 outcome is overrun, and every further word of the frame but its end word is
-dropped. The end word always has room. The walker reads the head word from a
-register, and a word that arrives at an empty buffer is at the head in the
-next cycle.
+dropped. The end word always has room. The walker reads the head word from
+the read register of the buffer's store, and a word that arrives at an empty
+buffer is at the head two cycles later.
 
 A port delivers words back to back only when its receive FIFO releases a
 backlog, which builds up behind the end-record and start-word spacing of

@@ -31,11 +31,7 @@ module tbr_gsub_inbuf
 
   logic         [INBUF_AW-1:0] wr_ptr_r;
   logic         [INBUF_AW-1:0] rd_ptr_r;
-  logic         [INBUF_AW-1:0] store_count_r;
   logic                        head_valid_r;
-  logic                        head_stored_r;
-  inbuf_entry_t                bypass_r;
-  inbuf_entry_t                store_head;
   logic         [  INBUF_AW:0] count_r;
   logic                        in_frame_r;
   logic                        in_overrun_r;
@@ -49,8 +45,7 @@ module tbr_gsub_inbuf
   logic                        take;
   logic                        store_empty;
   logic                        load;
-  logic                        bypass;
-  logic                        store_write;
+  logic         [INBUF_AW-1:0] store_used;
 
   // ===========================================================================
   // Write side: one word of room stays free for the end word of the frame
@@ -75,24 +70,21 @@ module tbr_gsub_inbuf
   // Head register and the store behind it
   // ===========================================================================
 
-  // The head is the read register of the store or, when the store is empty
-  // and the head is free, a bypass register, so an idle buffer adds no cycle
-  // and the walker reads the head from a flop either way. The store has
-  // INBUF_N entries for a plain pointer wrap, but the count limit leaves at
-  // most INBUF_N - 1 of them in use.
+  // The head is the read register of the store, so the walker reads it from
+  // a flop and neither the store's write nor its pointers wait for a pop.
+  // Every word passes through the store, which costs an idle buffer one cycle.
+  // The store has INBUF_N entries for a plain pointer wrap, but the count
+  // limit leaves at most INBUF_N - 1 of them in use.
   assign take = !head_valid_r || i_pop;
-  assign store_empty = (store_count_r == '0);
+  assign store_used = wr_ptr_r - rd_ptr_r;
+  assign store_empty = (wr_ptr_r == rd_ptr_r);
   assign load = take && !store_empty;
-  assign bypass = write && take && store_empty;
-  assign store_write = write && !bypass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r        <= '0;
       rd_ptr_r        <= '0;
-      store_count_r   <= '0;
       head_valid_r    <= 1'b0;
-      head_stored_r   <= 1'b0;
       count_r         <= '0;
       in_frame_r      <= 1'b0;
       in_overrun_r    <= 1'b0;
@@ -101,13 +93,9 @@ module tbr_gsub_inbuf
       o_cls_sub_valid <= 1'b0;
       o_cls_sub       <= '0;
     end else begin
-      if (store_write) wr_ptr_r <= wr_ptr_r + 1'b1;
+      if (write) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (load) rd_ptr_r <= rd_ptr_r + 1'b1;
-      store_count_r <= store_count_r + INBUF_AW'(store_write) - INBUF_AW'(load);
-      if (take) begin
-        head_valid_r  <= load || bypass;
-        head_stored_r <= load;
-      end
+      if (take) head_valid_r <= load;
       count_r <= count_r + (INBUF_AW + 1)'(write) - (INBUF_AW + 1)'(i_pop);
       o_start_lost <= accept && i_word.sof && !room;
 
@@ -132,19 +120,14 @@ module tbr_gsub_inbuf
       .WIDTH($bits(inbuf_entry_t))
   ) u_store (
       .i_clk    (i_clk),
-      .i_wr_en  (store_write),
+      .i_wr_en  (write),
       .i_wr_addr(wr_ptr_r),
       .i_wr_data(entry),
       .i_rd_en  (load),
       .i_rd_addr(rd_ptr_r),
-      .o_rd_data(store_head)
+      .o_rd_data(o_head)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (bypass) bypass_r <= entry;
-  end
-
-  assign o_head       = head_stored_r ? store_head : bypass_r;
   assign o_head_valid = head_valid_r;
 
   // ===========================================================================
@@ -162,17 +145,19 @@ module tbr_gsub_inbuf
   a_no_pop_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
 
-  // the store holds words only behind a valid head, and never overfills
+  // an empty head waits on at most the one word that has just entered the
+  // store, and the store never overfills
   a_store_behind_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !store_empty |-> head_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !head_valid_r |-> (store_used <= INBUF_AW'(1)));
 
   a_store_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r == (INBUF_AW + 1)'(store_count_r) + (INBUF_AW + 1)'(head_valid_r));
+    count_r == (INBUF_AW + 1)'(store_used) + (INBUF_AW + 1)'(head_valid_r));
 
   a_store_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    store_write |-> (store_count_r < INBUF_AW'(INBUF_N - 1)));
+    write |-> (store_used < INBUF_AW'(INBUF_N - 1)));
 
   // a classification never arrives in the cycle a new frame starts
   a_cls_not_at_sof :
