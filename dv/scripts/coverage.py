@@ -16,9 +16,10 @@ models) are reported per unit and for the whole block:
   branches  every arm of a decision: if, else, case items and both sides of
             the conditional operator
 
-Exclusions come from dv/coverage/exclusions.txt only. The run fails when a
+Exclusions come from dv/coverage/exclusions.txt only. The run stops before
+any build when an exclusion no longer matches its line. It fails when a
 build, a run or a parse fails, when a test fails that is not a known issue,
-when an exclusion no longer matches its line, when a cover point of
+when an exclusion excludes no point, when a cover point of
 dv/coverage/*.sv is missing from the data or never hit, or when the lines or
 branches of a unit or of the block fall below the threshold, unless that
 cover point or unit is listed with its reason in dv/coverage/known_misses.txt.
@@ -406,6 +407,13 @@ def main():
     os.makedirs(build_dir, exist_ok=True)
     start = time.time()
     exclusions = read_exclusions()
+
+    # a stale exclusion stops the run before any build
+    if exclusions[2]:
+        for error in exclusions[2]:
+            print(error)
+        print("coverage FAILED")
+        return 1
 
     tests = run_tests.read_lists(args.only)
     known = run_tests.read_known()
