@@ -114,15 +114,17 @@ module tbr_gpub_regs
 
   // field masks of the staging words
   function automatic logic [31:0] stage_mask(input int unsigned index);
+    logic [31:0] mask;
     case (index)
-      STG_LANS:                   return 32'h0000_0003;
-      STG_T_MIN_HI, STG_T_MAX_HI: return 32'h0000_000F;
-      STG_TAL_MULT:               return 32'h0000_00FF;
-      STG_OFF_A, STG_OFF_B:       return 32'h01FF_01FF;
-      STG_LENGTH:                 return 32'h0000_03FF;
-      STG_TRIP:                   return 32'h0000_0107;
-      default:                    return 32'hFFFF_FFFF;
+      STG_LANS:                   mask = 32'h0000_0003;
+      STG_T_MIN_HI, STG_T_MAX_HI: mask = 32'h0000_000F;
+      STG_TAL_MULT:               mask = 32'h0000_00FF;
+      STG_OFF_A, STG_OFF_B:       mask = 32'h01FF_01FF;
+      STG_LENGTH:                 mask = 32'h0000_03FF;
+      STG_TRIP:                   mask = 32'h0000_0107;
+      default:                    mask = 32'hFFFF_FFFF;
     endcase
+    return mask;
   endfunction
 
   function automatic pub_cfg_t stage_to_cfg(input logic [31:0] words[STG_N]);
@@ -141,39 +143,43 @@ module tbr_gpub_regs
 
   function automatic logic [31:0] cfg_word(input pub_cfg_t cfg, input pub_trip_t trip,
                                            input int unsigned index);
+    logic [31:0] word;
     case (index)
-      STG_LANS:     return 32'(cfg.lans);
-      STG_T_MIN_LO: return cfg.t_min[31:0];
-      STG_T_MIN_HI: return 32'(cfg.t_min[TIME_W-1:32]);
-      STG_T_MAX_LO: return cfg.t_max[31:0];
-      STG_T_MAX_HI: return 32'(cfg.t_max[TIME_W-1:32]);
-      STG_TAL_MULT: return 32'(cfg.tal_mult);
-      STG_OFF_A:    return {7'd0, cfg.off_sqnum, 7'd0, cfg.off_stnum};
-      STG_OFF_B:    return {7'd0, cfg.off_t, 7'd0, cfg.off_tal};
-      STG_LENGTH:   return 32'(cfg.length);
-      default:      return {23'd0, trip.bound, 5'd0, trip.input_idx};
+      STG_LANS:     word = 32'(cfg.lans);
+      STG_T_MIN_LO: word = cfg.t_min[31:0];
+      STG_T_MIN_HI: word = 32'(cfg.t_min[TIME_W-1:32]);
+      STG_T_MAX_LO: word = cfg.t_max[31:0];
+      STG_T_MAX_HI: word = 32'(cfg.t_max[TIME_W-1:32]);
+      STG_TAL_MULT: word = 32'(cfg.tal_mult);
+      STG_OFF_A:    word = {7'd0, cfg.off_sqnum, 7'd0, cfg.off_stnum};
+      STG_OFF_B:    word = {7'd0, cfg.off_t, 7'd0, cfg.off_tal};
+      STG_LENGTH:   word = 32'(cfg.length);
+      default:      word = {23'd0, trip.bound, 5'd0, trip.input_idx};
     endcase
+    return word;
   endfunction
 
   function automatic logic [31:0] snap_word(input pub_snap_t snap, input int unsigned index);
+    logic [31:0] word;
     case (index)
-      PW_ST_NUM: return snap.state.stnum;
-      PW_SQ_NUM: return snap.state.sqnum;
+      PW_ST_NUM: word = snap.state.stnum;
+      PW_SQ_NUM: word = snap.state.sqnum;
       PW_SCHED:
-      return {
+      word = {
         13'd0, snap.pending, snap.enabled, snap.active, 7'd0, snap.state.cap, 2'd0, snap.state.k
       };
-      PW_DUE_LO: return snap.state.due[31:0];
-      PW_DUE_HI: return 32'(snap.state.due[MONO_NS_W-1:32]);
-      PW_TAL: return 32'(snap.tal);
-      PW_STEP_LO: return snap.state.step[31:0];
-      PW_STEP_HI: return 32'(snap.state.step[TIME_W-1:32]);
-      PW_T_SEC: return snap.state.t_field[63:32];
-      PW_T_FRAC: return snap.state.t_field[31:0];
-      PW_EVENT_LO: return snap.state.event_time[31:0];
-      PW_EVENT_HI: return 32'(snap.state.event_time[MONO_NS_W-1:32]);
-      default: return cfg_word(snap.cfg, snap.trip, index - PW_CFG_BASE);
+      PW_DUE_LO: word = snap.state.due[31:0];
+      PW_DUE_HI: word = 32'(snap.state.due[MONO_NS_W-1:32]);
+      PW_TAL: word = 32'(snap.tal);
+      PW_STEP_LO: word = snap.state.step[31:0];
+      PW_STEP_HI: word = 32'(snap.state.step[TIME_W-1:32]);
+      PW_T_SEC: word = snap.state.t_field[63:32];
+      PW_T_FRAC: word = snap.state.t_field[31:0];
+      PW_EVENT_LO: word = snap.state.event_time[31:0];
+      PW_EVENT_HI: word = 32'(snap.state.event_time[MONO_NS_W-1:32]);
+      default: word = cfg_word(snap.cfg, snap.trip, index - PW_CFG_BASE);
     endcase
+    return word;
   endfunction
 
   function automatic logic pub_word_valid(input int unsigned index);
