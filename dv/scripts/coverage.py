@@ -46,21 +46,33 @@ MACRO_F = "rtl/macros/macros_sim.f"
 CONTROL = "dv/coverage/coverage.vlt"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 KNOWN_MISSES = "dv/coverage/known_misses.txt"
+RUN_TIMES = "dv/coverage/run_times.txt"
 THRESHOLD = 90.0
 PASS_RE = run_tests.PASS_RE
 
-# Verilator options of every coverage build
+# Verilator options of every coverage build; the C++ is compiled apart
 VERILATOR_OPTS = [
-    "--binary", "--timing", "--assert",
+    "--cc", "--exe", "--main", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
 
 # Every test of a testbench lands in one large coroutine of its initial
-# process, which takes most of the compile time when optimized. The model is
-# compiled without optimization and the runtime library with it.
-OPT_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+# process, and the compiler takes many minutes over it when it optimizes. A
+# file holding a function longer than LONG_FUNCTION lines is compiled without
+# optimization and without the precompiled header, which was made with other
+# options. The model's other files, which hold the evaluation of the RTL and
+# set the run time, are optimized.
+OPT_FAST = "-O2"
+OPT_SLOW = "-O0"
+OPT_GLOBAL = "-O2"
+OPT_LONG = "-O0"
+
+# unit builds and runs yield to the top-level build and runs, which are longer
+UNIT_NICE = 5
+LONG_FUNCTION = 50000
+FUNCTION_RE = re.compile(r"^\S.*\)\s*\{\s*$")
 
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
@@ -114,31 +126,74 @@ def bind_files(modules):
 # Builds and runs
 # =============================================================================
 
-def build(group, build_dir, jobs):
+def longest_function(path):
+    """Lines of the longest function of a generated C++ file."""
+    longest, first = 0, None
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle):
+            if FUNCTION_RE.match(text):
+                first = number
+            elif text.startswith("}") and first is not None:
+                longest = max(longest, number - first)
+                first = None
+    return longest
+
+
+def write_opt_rules(mdir, prefix):
+    """Compiler options per object file, as a makefile read after the model's."""
+    long_files = sorted(os.path.basename(path)[:-4]
+                        for path in glob.glob(os.path.join(mdir, f"{prefix}*.cpp"))
+                        if longest_function(path) > LONG_FUNCTION)
+    lines = [f"OPT_FAST = {OPT_FAST}", f"OPT_SLOW = {OPT_SLOW}", f"OPT_GLOBAL = {OPT_GLOBAL}"]
+    for name in long_files:
+        lines += [f"{name}.o: OPT_FAST = {OPT_LONG}", f"{name}.o: OPT_SLOW = {OPT_LONG}",
+                  f"{name}.o: VK_PCH_I_FAST =", f"{name}.o: VK_PCH_I_SLOW ="]
+    path = os.path.join(mdir, "coverage_opt.mk")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path, long_files
+
+
+def timed(cmd, log, nice=0):
+    """Runs one command into an open log; exit code and cpu seconds."""
+    log.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+    log.flush()
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                            preexec_fn=(lambda: os.nice(nice)) if nice else None)
+    _, wait_status, usage = os.wait4(proc.pid, 0)
+    return os.waitstatus_to_exitcode(wait_status), usage.ru_utime + usage.ru_stime
+
+
+def build(group, build_dir, jobs, nice=0):
     filelist, top = group
     mdir = os.path.join(build_dir, "obj", top)
     binds = bind_files(modules_of(expand_filelist(MACRO_F) + expand_filelist(filelist)))
-    cmd = (["verilator"] + VERILATOR_OPTS +
-           ["--build-jobs", str(jobs), "-MAKEFLAGS", OPT_MAKEFLAGS,
-            "--Mdir", mdir, "--top-module", top, CONTROL,
-            "-f", MACRO_F, "-f", filelist] + binds)
+    verilate = (["verilator"] + VERILATOR_OPTS +
+                ["--Mdir", mdir, "--top-module", top, CONTROL,
+                 "-f", MACRO_F, "-f", filelist] + binds)
     log_path = os.path.join(build_dir, "obj", f"{top}.log")
     os.makedirs(mdir, exist_ok=True)
+    binary = os.path.join(mdir, f"V{top}")
+    if os.path.exists(binary):
+        os.remove(binary)
     start = time.time()
     with open(log_path, "w") as log:
-        log.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
-        log.flush()
-        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-        _, wait_status, usage = os.wait4(proc.pid, 0)
-        proc.returncode = os.waitstatus_to_exitcode(wait_status)
-    binary = os.path.join(mdir, f"V{top}")
-    ok = proc.returncode == 0 and os.path.exists(binary)
+        code, cpu = timed(verilate, log, nice)
+        verilated = time.time()
+        long_files = []
+        if code == 0:
+            rules, long_files = write_opt_rules(mdir, f"V{top}")
+            log.write(f"compiled without optimization: {' '.join(long_files) or 'none'}\n")
+            code, compile_cpu = timed(["make", "-C", mdir, "-f", f"V{top}.mk", "-f", rules,
+                                       "-j", str(jobs)], log, nice)
+            cpu += compile_cpu
+    ok = code == 0 and os.path.exists(binary)
     return {"group": group, "ok": ok, "binary": binary, "log": log_path,
-            "seconds": time.time() - start, "cpu": usage.ru_utime + usage.ru_stime,
-            "binds": binds}
+            "seconds": time.time() - start, "verilate": verilated - start, "cpu": cpu,
+            "binds": binds, "long_files": long_files}
 
 
-def run_one(test, binary, build_dir, timeout):
+def run_one(test, binary, build_dir, timeout, nice=0):
     work = os.path.join(build_dir, "run", test["name"])
     os.makedirs(work, exist_ok=True)
     data = os.path.join(work, "coverage.dat")
@@ -164,7 +219,8 @@ def run_one(test, binary, build_dir, timeout):
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
         log.flush()
-        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                preexec_fn=(lambda: os.nice(nice)) if nice else None)
         timer = threading.Timer(timeout, proc.kill)
         timer.start()
         _, wait_status, usage = os.wait4(proc.pid, 0)
@@ -400,6 +456,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--save-times", action="store_true",
+                        help=f"record the run times of this run in {RUN_TIMES}")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the logs and counts that a previous run left")
     args = parser.parse_args()
@@ -424,13 +482,18 @@ def main():
     for test in tests:
         groups[(test["filelist"], test["top"])].append(test)
 
+    if args.save_times and args.only:
+        print("--save-times needs every test")
+        return 1
     if args.report_only:
         return report(args, build_dir, start, exclusions, tests, known, {}, collect(tests, build_dir))
 
     # The top-level build is the longest, so it starts first with every job and
-    # the unit builds take one job each beside it. Runs start as their build
-    # ends; top-level runs, the longest, go ahead of waiting unit runs.
+    # the unit builds take fewer jobs beside it, at a lower priority. Runs start
+    # as their build ends, top-level runs ahead of unit runs and the longest
+    # first by the recorded run times; a test with no recorded time goes first.
     order = sorted(groups, key=lambda g: -len(groups[g]))
+    times = read_run_times()
     status = 0
     results, builds = [], {}
     waiting = queue.PriorityQueue()
@@ -441,33 +504,40 @@ def main():
             _, _, item = waiting.get()
             if item is None:
                 return
-            test, binary = item
-            done.put(run_one(test, binary, build_dir, args.timeout))
+            test, binary, nice = item
+            done.put(run_one(test, binary, build_dir, args.timeout, nice))
+
+    def build_niced(group, jobs, nice):
+        return build(group, build_dir, jobs, nice)
 
     workers = [threading.Thread(target=runner, daemon=True) for _ in range(args.jobs)]
     for worker in workers:
         worker.start()
     submitted = 0
     top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+    unit_jobs = max(1, args.jobs // 4)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        pending = {top_pool.submit(build, order[0], build_dir, args.jobs): order[0]}
-        pending.update({pool.submit(build, g, build_dir, 1): g for g in order[1:]})
+        pending = {top_pool.submit(build_niced, order[0], args.jobs, 0): order[0]}
+        pending.update({pool.submit(build_niced, g, unit_jobs, UNIT_NICE): g for g in order[1:]})
         for future in concurrent.futures.as_completed(pending):
             res = future.result()
             builds[res["group"]] = res
             state = "BUILT" if res["ok"] else "FAIL "
             print(f"{state} {res['group'][1]:40s} {res['seconds']:7.1f} s  cpu {res['cpu']:7.1f} s  "
-                  f"{os.path.relpath(res['log'], ROOT)}", flush=True)
+                  f"(verilation {res['verilate']:.0f} s)  {os.path.relpath(res['log'], ROOT)}",
+                  flush=True)
             if not res["ok"]:
                 status = 1
                 continue
-            rank = 0 if res["group"] == order[0] else 1
+            top_level = res["group"] == order[0]
             for test in groups[res["group"]]:
-                waiting.put((rank, submitted, (test, res["binary"])))
+                expected = times.get(test["name"], float("inf"))
+                waiting.put(((0 if top_level else 1, -expected), submitted,
+                             (test, res["binary"], 0 if top_level else UNIT_NICE)))
                 submitted += 1
     top_pool.shutdown()
     for _ in workers:
-        waiting.put((2, submitted, None))
+        waiting.put(((2, 0), submitted, None))
         submitted += 1
     for _ in range(len([t for g, b in builds.items() if b["ok"] for t in groups[g]])):
         res = done.get()
@@ -477,7 +547,31 @@ def main():
               f"{os.path.relpath(res['log'], ROOT)}", flush=True)
     for worker in workers:
         worker.join()
+    write_run_times(os.path.join(build_dir, "run_times.txt"), results)
+    if args.save_times:
+        write_run_times(os.path.join(ROOT, RUN_TIMES), results)
     return report(args, build_dir, start, exclusions, tests, known, builds, results, status)
+
+
+def read_run_times():
+    """Cpu seconds of each test in the last full run, for the run order."""
+    times = {}
+    path = os.path.join(ROOT, RUN_TIMES)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    times[fields[0]] = float(fields[1])
+    return times
+
+
+def write_run_times(path, results):
+    with open(path, "w") as handle:
+        handle.write("# Cpu seconds of each coverage test run, the longest first. Generated by\n"
+                     "# dv/scripts/coverage.py --save-times; it sets the order of the runs only.\n")
+        for res in sorted(results, key=lambda r: -r["cpu"]):
+            handle.write(f"{res['name']:40s} {res['cpu']:8.1f}\n")
 
 
 def collect(tests, build_dir):
@@ -501,7 +595,7 @@ def collect(tests, build_dir):
 
 
 def report(args, build_dir, start, exclusions, tests, known, builds, results, status=0):
-    build_seconds = {g[1]: (b["seconds"], b["cpu"]) for g, b in builds.items()}
+    build_seconds = {g[1]: (b["seconds"], b["verilate"], b["cpu"]) for g, b in builds.items()}
     run_cpu = sum(r["cpu"] for r in results)
 
     failed = [r for r in results if not r["passed"] and r["name"] not in known]
@@ -557,8 +651,9 @@ def report(args, build_dir, start, exclusions, tests, known, builds, results, st
         else:
             state = "hit"
         report.append(f"  {state:8s} {name:44s} {count if count is not None else '-':>8}  {path}")
-    report.append("builds (wall, cpu): " + ", ".join(f"{k} {w:.0f} s {c:.0f} s"
-                                                    for k, (w, c) in sorted(build_seconds.items())))
+    report.append("builds (wall, of it verilation, cpu): " +
+                  ", ".join(f"{k} {w:.0f} s {v:.0f} s {c:.0f} s"
+                            for k, (w, v, c) in sorted(build_seconds.items())))
     report.append(f"test runs: {len(results)}, cpu {run_cpu:.0f} s; "
                   f"whole run {time.time() - start:.0f} s wall")
 
