@@ -486,7 +486,10 @@ def main():
         print("--save-times needs every test")
         return 1
     if args.report_only:
-        return report(args, build_dir, start, exclusions, tests, known, {}, collect(tests, build_dir))
+        results = collect(tests, build_dir)
+        if args.save_times:
+            write_run_times(os.path.join(ROOT, RUN_TIMES), [r for r in results if r["cpu"]])
+        return report(args, build_dir, start, exclusions, tests, known, {}, results)
 
     # The top-level build is the longest, so it starts first with every job and
     # the unit builds take fewer jobs beside it, at a lower priority. Runs start
