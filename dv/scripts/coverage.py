@@ -71,7 +71,7 @@ OPT_LONG = "-O0"
 
 # unit builds and runs yield to the top-level build and runs, which are longer
 UNIT_NICE = 5
-LONG_FUNCTION = 50000
+LONG_FUNCTION = 25000
 FUNCTION_RE = re.compile(r"^\S.*\)\s*\{\s*$")
 
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
