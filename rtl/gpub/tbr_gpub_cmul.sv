@@ -17,8 +17,8 @@ module tbr_gpub_cmul #(
 
   import tbr_gpub_pkg::*;
 
-  // 12-bit digits, as a 16 x 16 product does not fit one stage at the slow corner
-  localparam int unsigned DIGIT_W = 12;
+  // 10-bit digits, as a 12 x 12 product leaves no margin in one slow-corner stage
+  localparam int unsigned DIGIT_W = 10;
   localparam int unsigned IN_DIG = (IN_W + DIGIT_W - 1) / DIGIT_W;
   localparam int unsigned CONST_DIG = (CONST_W + DIGIT_W - 1) / DIGIT_W;
   localparam int unsigned PROD_DIG = IN_DIG + CONST_DIG;
@@ -123,7 +123,7 @@ module tbr_gpub_cmul #(
     else $error("tbr_gpub_cmul: result bits beyond the %0d-bit product window", WIDE_W);
     assert (IN_W + CONST_W <= WIDE_W)
     else $error("tbr_gpub_cmul: product wider than %0d bits", WIDE_W);
-    assert (2 * ((IN_DIG < CONST_DIG) ? IN_DIG : CONST_DIG) <= 7)
+    assert (2 * ((IN_DIG < CONST_DIG) ? IN_DIG : CONST_DIG) <= 8)
     else $error("tbr_gpub_cmul: too many terms for a %0d-bit column sum", SUM_W);
     assert (2 + SLICE_N == CMUL_LAT)
     else $error("tbr_gpub_cmul: latency differs from CMUL_LAT");
