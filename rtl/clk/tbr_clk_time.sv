@@ -57,13 +57,18 @@ module tbr_clk_time
   // ===========================================================================
 
   logic signed [NS_SUM_W-1:0] offset_r[4];
+  logic signed [NS_SUM_W-1:0] rate_ns;
+
+  // Both sums are formed and the step selects between them, so the step flag
+  // does not reach an adder.
+  assign rate_ns = $signed({25'd0, i_rate.ns});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < 4; k++) offset_r[k] <= WRAP[k];
     end else begin
       for (int k = 0; k < 4; k++) begin
-        offset_r[k] <= $signed({25'd0, i_rate.ns}) + (i_step_go ? i_step_off[k] : WRAP[k]);
+        offset_r[k] <= i_step_go ? rate_ns + i_step_off[k] : rate_ns + WRAP[k];
       end
     end
   end
