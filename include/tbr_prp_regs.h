@@ -898,11 +898,11 @@
 #define TBR_TX_TPL_STATUS_SLOT_SHIFT                   8u
 #define TBR_TX_TPL_STATUS_SLOT_MASK                    0x00003F00u
 
-/* frames sent on LAN A */
+/* frames whose SFD was sent on LAN A */
 #define TBR_TX_TX_FRAMES_A                             0x60040u
 #define TBR_TX_TX_FRAMES_A_RESET                       0x00000000u
 
-/* frames sent on LAN B */
+/* frames whose SFD was sent on LAN B */
 #define TBR_TX_TX_FRAMES_B                             0x60044u
 #define TBR_TX_TX_FRAMES_B_RESET                       0x00000000u
 

@@ -884,12 +884,12 @@ The table lists the registers of window 6 at their AXI4-Lite addresses.
      - TX_FRAMES_A
      - RO, WC
      - 0x00000000
-     - frames sent on LAN A
+     - frames whose SFD was sent on LAN A
    * - 0x60044
      - TX_FRAMES_B
      - RO, WC
      - 0x00000000
-     - frames sent on LAN B
+     - frames whose SFD was sent on LAN B
    * - 0x60048
      - FRAGMENTS_A
      - RO, WC

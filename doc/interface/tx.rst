@@ -145,63 +145,63 @@ returns zero without error.
        [13:8] SLOT of the last commit written
    * - 0x040
      - TX_FRAMES_A
-     - RW
+     - WC
      - 0
      - frames whose SFD was launched on LAN A
    * - 0x044
      - TX_FRAMES_B
-     - RW
+     - WC
      - 0
      - the same for LAN B
    * - 0x048
      - FRAGMENTS_A
-     - RW
+     - WC
      - 0
      - preambles on LAN A that ended without a frame
    * - 0x04C
      - FRAGMENTS_B
-     - RW
+     - WC
      - 0
      - the same for LAN B
    * - 0x050
      - UNDERRUNS_A
-     - RW
+     - WC
      - 0
      - frames on LAN A ended with TX_ER because the transmit FIFO ran dry
    * - 0x054
      - UNDERRUNS_B
-     - RW
+     - WC
      - 0
      - the same for LAN B
    * - 0x058
      - HOST_ERRORS
-     - RW
+     - WC
      - 0
      - host frames dropped for their length or ``tkeep``
    * - 0x05C
      - HOST_DISCARDS
-     - RW
+     - WC
      - 0
      - host frames dropped because no LAN of their mask was up
    * - 0x060
      - CANCELS
-     - RW
+     - WC
      - 0
      - cancels that marked a descriptor stale or stopped a build
    * - 0x064
      - DISPATCH_DROPS
-     - RW
+     - WC
      - 0
      - dispatches accepted without a frame (length out of range, or no LAN of
        the mask up)
    * - 0x068
      - HOST_FRAMES
-     - RW
+     - WC
      - 0
      - host frames queued on at least one LAN
    * - 0x06C
      - DISPATCHES
-     - RW
+     - WC
      - 0
      - dispatches accepted that started a build
    * - 0x080
@@ -258,8 +258,8 @@ returns zero without error.
      - 128 words of the template staging buffer. Word i holds template bytes
        4i to 4i+3, byte 4i in [7:0].
 
-The counters at 0x040 to 0x06C are 32 bits wide and saturate at 0xFFFF_FFFF.
-A write of any value clears a counter. An event in the same cycle as the
+The counters at 0x040 to 0x06C (access WC) are 32 bits wide and saturate at
+0xFFFF_FFFF. A write of any value clears a counter. An event in the same cycle as the
 clearing write is counted after the clear, so the counter reads one.
 
 IRQ_STATUS has the bits below. A level bit follows its source with one cycle
