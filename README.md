@@ -7,6 +7,10 @@ subscription supervisor. Trip inputs start GOOSE publications in hardware that
 leave on both LANs with no software in the path. Firmware configures the block
 through AXI4-Lite; host frames travel on AXI4-Stream.
 
+This is release 1.0. Every feature of the requirements is built and tested at
+the top level. The results below name the make target that measured each
+figure, and what is not met stands under Known issues.
+
 ```
  GMII RX A --> tbr_gmii_rx --+--> tbr_classify --+--> tbr_gsub -----> o_sub_data, o_sub_quality
  GMII RX B --> tbr_gmii_rx --+                   |
@@ -31,9 +35,10 @@ All eight units are built at full size, joined in `tbr_prp` and tested there:
   one search per cycle.
 - PRP duplicate discard for 1,024 nodes in two four-way banks with
   independent hashes and a 16-entry stash, a 64-frame window with separate
-  seen and stored bits, a restart trial window as wide as the main window and
-  confirmed by the other LAN, the PRP trailer rule chosen by the frame's VLAN
-  tag, aging with a background sweep, and a decision in two registered stages
+  seen and stored bits, a restart trial window as wide as the main window,
+  confirmed by the other LAN once the node has been quiet for 100 ms and
+  closed after 20 ms without a decision, the PRP trailer rule chosen by the
+  frame's VLAN tag, aging with a background sweep, and a decision in two registered stages
   with one table access every second cycle and the verdict a fixed 9 cycles
   after the request.
 - Two 16 KiB host receive rings with reserved header slots, commit order
@@ -51,7 +56,9 @@ All eight units are built at full size, joined in `tbr_prp` and tested there:
 - Supervision of 128 subscriptions with two BER walkers, stNum and sqNum
   rules, TAL expiry on one timer wheel, dataset and quality outputs, a
   32-entry change-event queue, and a counter of frames whose start found a
-  walker's input buffer full (CNT_START_LOST).
+  walker's input buffer full (CNT_START_LOST). Each walker's 32-word input
+  buffer takes any backlog that a receive port releases, and the ends of up
+  to three later frames wait behind a frame whose walk is still running.
 - The whole AXI4-Lite register map in `doc/interface.rst`, with defined
   responses for reserved and unimplemented addresses and atomic multi-word
   reads. One register list (`rtl/regs/tbr_regs_map.csv`) generates the C
@@ -74,8 +81,13 @@ captures), `coverage` (line, branch and cover-point coverage in Verilator),
 `mutants` (the mutant table) and `formal` (the proofs of the CI set).
 Outside CI, `make formal-long` runs the long proofs, `make model` the Murphi
 models of duplicate discard, and `make synth` synthesizes and times the
-design in ASAP7. The tools behind these targets and their versions are
-described in `tools/README.rst`.
+design in ASAP7. `make pnr` lays out each unit (`make pnr-<unit>` one of
+them) from `pnr/config.mk` and `syn/tbr_unit.sdc`, `make eqcheck` proves each
+unit's netlist equal to its RTL (`NETLIST=FILE` for a routed one),
+`make gate-sim` runs the test `gate_smoke` on the synthesized top, and
+`make gate-xreset` starts that netlist from unknown values and checks every
+control output after reset. The tools behind these targets and their
+versions are described in `tools/README.rst`.
 
 Layout: `rtl/` (one folder per unit with its `.f` file list, `rtl/tbr_prp.f`
 for the whole block, `rtl/macros/` simulation models of the SRAM macros),
@@ -84,8 +96,9 @@ the top-level testbench in `dv/tb/`, assertions bound from outside in
 `dv/sva/`, cover points in `dv/coverage/`, frame generators in
 `dv/scripts/`, generated frames in `dv/tests/cases/`, proofs in
 `dv/formal/`, Murphi models in `dv/murphi/`, the mutant table in
-`dv/mutants/`), `doc/`, `syn/` (constraints and synthesis summary) and
-`tools/`.
+`dv/mutants/`, the gate-level testbench in `dv/gate/`), `doc/`, `syn/`
+(constraints and synthesis summary), `pnr/` (layout settings and summary)
+and `tools/`.
 
 ## Measured results
 
@@ -114,66 +127,107 @@ ports to 85 to 91 % with both AXI4-Stream ports under backpressure.
 Every frame that the top-level tests transmit is written to a pcap and
 decoded by tshark's GOOSE and PRP dissectors in `make test`, which fails on a
 malformed packet or an expert item of warning severity or above. The last
-run decoded 4,260 frames, 2,098 of them GOOSE with the PRP trailer, with no
+run decoded 4,266 frames, 2,100 of them GOOSE with the PRP trailer, with no
 fault.
 
-The table gives the checks of `make ci` as last run in a clean clone.
+The table gives the checks of `make ci` as last run by `.ci/run` in a clean
+clone of d46cd35 on 8 cores, with layout and equivalence runs loading the
+machine at the same time.
 
 | Check | Result |
 | --- | --- |
-| `make test` | 141 passed, 0 failed, 1 known-issue test (below) |
-| `make coverage` | block 98.1 % of lines and 97.0 % of branches; every unit at 90 % or above except `tbr_gpub` branches (83.4 %, listed); 19 of 20 cover points hit, the ring-full one listed (`dv/coverage/known_misses.txt`) |
+| `make test` | 153 passed, 0 failed, no known-issue test |
+| `make coverage` | block 99.5 % of lines and 98.8 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
 | `make mutants` | 30 rows: 27 killed, 2 proved equivalent by `dv/mutants/equiv.py` (eqy), 1 waived by reading |
-| `make formal` | 18 proofs: the 16 of the CI set pass in 7.5 min on 8 jobs (loaded machine); `make formal-long` runs the other 2 |
+| `make formal` | 18 proofs: the 16 of the CI set pass in 6 min on 8 jobs; `make formal-long` runs the other 2 |
 | `make lint`, `make elab` | clean |
-| `.ci/run` | lint, test and coverage took 43 min on 8 cores (the top-level testbench's coverage build 10 min, `tx_express_load` 18 min in it); elab, mutants and formal add about 10 min |
+| `.ci/run` | 35.9 min in all: `make test` about 8 min, `make coverage` 20.8 min (the transmit unit's model build, 20 min on the loaded machine, is its tail; 15.3 min on a quieter machine), `make formal` 6 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
-gives each with its depth; the process times were measured by `make formal`
-on a loaded machine.
+gives each with its depth and its process time in that run.
 
 | Proof | Property | Depth | Time | Run by |
 | --- | --- | --- | --- | --- |
 | `dd_window` | window rules of one node: at most once, first copy delivered, wrap | unbounded (k-induction 2) | 1 s | `make formal` |
-| `dd_restart` | restart followed at any skew up to the window | unbounded (k-induction 3) | 3 s | `make formal` |
-| `dd_table` | every decision sees the table that earlier accesses left | unbounded (k-induction 4) | 179 s | `make formal` |
-| `dd_first` | first stored copy reaches the host, first copy reaches supervision | bounded, 10 cycles from any table state that holds the invariants | 138 s | `make formal` |
-| `dd_once` | each (node, sequence) pair reaches host and supervision at most once | bounded, 10 cycles from any such state | 118 s | `make formal` |
+| `dd_restart` | restart followed at any skew up to the window, with the quiet condition free in every cycle | unbounded (k-induction 3) | 3 s | `make formal` |
+| `dd_table` | every decision sees the table that earlier accesses left | unbounded (k-induction 4) | 182 s | `make formal` |
+| `dd_first` | first stored copy reaches the host, first copy reaches supervision | bounded, 10 cycles from any table state that holds the invariants | 126 s | `make formal` |
+| `dd_once` | each (node, sequence) pair reaches host and supervision at most once | bounded, 10 cycles from any such state | 67 s | `make formal` |
 | `gpub_interval` | t_min·2^k capped at t_max, no overflow | unbounded (k-induction 5) | 1 s | `make formal` |
-| `gpub_tree` | tournament tree picks the earliest, ties to the lower index | unbounded (k-induction 6) | 33 s | `make formal` |
-| `gpub_core_due` | due check | unbounded (k-induction 4) | 5 s | `make formal` |
-| `gpub_core_earliest` | earliest due publication wins | bounded, 46 | 71 s | `make formal` |
-| `gpub_core_bound` | a due publication starts within the stated bound | bounded, 46 | 45 s | `make formal` |
-| `gpub_core_stale`, `gpub_core_schedule` | no dispatch of a superseded state; schedule writes | bounded, 46 and 40 | 200 s, 263 s | `make formal` |
-| `tx_stale` | no copy of an old state starts on a LAN after the new event is accepted, through the transmit unit's cancel, queues and choice | bounded, 20 | 27 s | `make formal` |
-| `regs_rxbuf_prove` | host rings neither lose nor duplicate frames | unbounded (k-induction 2) | 521 s | `make formal` |
-| `tx_stale_deep`, `gpub_core_reach` | `tx_stale` to 34 cycles; cover of what the scheduler proofs reach | bounded, 34; cover, 45 | 923 s, 822 s | `make formal-long` only |
+| `gpub_tree` | tournament tree picks the earliest, ties to the lower index | unbounded (k-induction 6) | 28 s | `make formal` |
+| `gpub_core_due` | due check | unbounded (k-induction 4) | 3 s | `make formal` |
+| `gpub_core_earliest` | earliest due publication wins | bounded, 46 | 54 s | `make formal` |
+| `gpub_core_bound` | a due publication starts within the stated bound | bounded, 46 | 36 s | `make formal` |
+| `gpub_core_stale`, `gpub_core_schedule` | no dispatch of a superseded state; schedule writes | bounded, 46 and 40 | 250 s, 305 s | `make formal` |
+| `tx_stale`, `tx_reach` | no copy of an old state starts on a LAN after the new event is accepted, through the transmit unit's cancel, queues and choice; its reach cover | bounded, 20 | 19 s, 5 s | `make formal` |
+| `regs_rxbuf_prove`, `regs_rxbuf_cover` | host rings neither lose nor duplicate frames; its cover | unbounded (k-induction 2) | 344 s, 26 s | `make formal` |
+| `tx_stale_deep`, `gpub_core_reach` | `tx_stale` to 34 cycles; cover of what the scheduler proofs reach | bounded, 34; cover, 45 | 923 s, 822 s (earlier run) | `make formal-long` only |
 
 Every proved property is also a concurrent assertion that runs in the
 top-level tests (in the RTL, or bound from `dv/sva/` and `dv/tb/`).
 
-Synthesis figures are in `syn/summary.rst`, written by `make synth-summary`.
-`make synth` of the whole top at 2d01bf2 fails the pass rule with 38 endpoints
-negative at ideal clocks, worst −129.4 ps; the best whole-top run of this
-release had 32, worst −87.6 ps (143506c). Alone, seven units pass and
-`make synth-regs` fails (11 endpoints, worst −93.7 ps).
+### Synthesis, layout and gate level
+
+Synthesis figures are in `syn/summary.rst` (`make synth-summary`) and layout
+figures in `pnr/summary.rst` (`make pnr-summary`). Both use the ASAP7
+libraries at 1,739 ps core (575 MHz) and 8,000 ps GMII (125 MHz). A run
+passes only with no negative endpoint at the stated clocks.
+
+`make synth` of the whole top at d46cd35 passes with no negative endpoint,
+worst slack 2.2 ps at the slow corner, 474,965 cells, 137,804 µm², with 8
+fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64 macros. Every
+unit passes alone (`make synth-<unit>`, worst slack 44.7 ps in `tbr_gsub`).
+
+The whole top is laid out unit by unit. The table gives each layout's size,
+standard cells and area, its worst setup and hold slack at the slow (WC) and
+fast (BC) corners, and the router's DRC count (`make pnr-<unit>`).
+
+| Unit | Size | Cells | Area µm² | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `tbr_clk` | full | 4,425 | 623 | 245.7 / 897.2 | 57.1 / 17.4 | 0 | pass |
+| `tbr_gmii_rx` | full | 9,414 | 1,341 | 505.5 / 1,059.2 | 58.7 / 11.7 | 0 | pass |
+| `tbr_regs` | full | 24,212 | 16,709 | 234.3 / 756.3 | 65.3 / 15.2 | 0 | pass |
+| `tbr_classify` | full | 202,937 | 29,226 | 324.0 / 826.5 | 52.7 / 18.1 | 0 | pass |
+| `tbr_dd` | 4 nodes, 8-frame window | 13,025 | 1,809 | 219.7 / 741.0 | 50.7 / 14.9 | 0 | pass |
+| `tbr_tx` | 4 descriptors per queue | 54,838 | 25,587 | 280.1 / 788.1 | 46.6 / 11.3 | 0 | pass |
+| `tbr_gpub` | 16 publications | not read | not read | not timed | not timed | 422 best, 528 on the final RTL | fail |
+| `tbr_gsub` | full | not read | not read | not timed | not timed | 389 best | fail |
+
+`tbr_classify` and `tbr_tx` were laid out from 05343e4, whose RTL of those
+units is unchanged; the others from the final RTL. The equivalence checker
+proves every unit's synthesized netlist equal to its RTL (`make eqcheck`,
+exit 0 for all eight; `tbr_gmii_rx`, `tbr_classify` and `tbr_tx` were proved
+at earlier commits with the same RTL of those units), and the routed netlists of the six units that pass
+layout (`make eqcheck-<unit> NETLIST=…`, exit 0, from 4 s for `tbr_clk` to
+199 s for `tbr_classify`). The synthesized top passes `gate_smoke` in the
+simulator (`make gate-sim`: a trip reaches both LANs in 152.3 ns as a GOOSE
+frame with PRP trailer, and a PRP pair reaches the host once, 373 checks).
+Started from unknown values with every reset held one or sixteen cycles of
+its own clock in the stated power-up order, also with the GMII clocks
+starting 200 ns late, it leaves reset with every control output known
+(`make gate-xreset`).
 
 ## Known issues
 
-One test fails and is listed in `dv/known_issues.txt`; it does not fail CI.
-The other lines below are targets not met, checks not run and weaknesses
-found by the designers, the verifiers, the review or by reading.
+No test of `make test` fails. The reset test from an unknown state fails in
+one case outside the stated power-up order and is listed in
+`dv/known_issues.txt`. The other lines below are targets not met, checks not
+run and weaknesses found by the designers, the verifiers, the review or by
+reading. By the tests and the reading done, none of them changes the content
+of a frame or hangs the block. The duplicate-discard limits deliver a frame
+twice or drop it outside the network and node bounds stated in
+`doc/interface/dd.rst`.
 
 | Area | Issue |
 | --- | --- |
-| supervision | `sub_start_lost` fails: bursts of runts of one to eight bytes with no preamble and a one-byte gap overrun a walker's input buffer, and 6 of 40 subscribed frames that follow reach no supervision state. Such traffic breaks the standard's minimum gap and preamble. |
-| synthesis | The whole top does not meet 575 MHz at the slow corner at ideal clocks: `make synth` gives 38 negative endpoints, worst −129.4 ps (best of the release 32, worst −87.6 ps). After two rounds of RTL fixes the remaining paths are the duplicate-discard judge adder, the PTP seconds adjust in `tbr_clk`, the header extract load in `tbr_gmii_rx`, and near-zero paths that move between builds. `make synth-regs` fails alone (11 endpoints, worst −93.7 ps, receive word into the ring's write base after the last change to the ring's release); the other seven units pass alone (`syn/summary.rst`). |
-| layout | `make pnr` does not exist yet; no layout, equivalence check of a routed netlist or gate-level run has been made. |
-| coverage | `tbr_gpub` reaches 83.4 % of branches: the read-back cases of its staging and per-publication registers are not hit in the coverage run although `cov_pub_readback` reads those registers; the cause is not found yet. No test makes a host ring full in the cycle of a commit (cover point `c_ring_full_meets_commit`). Both are listed in `dv/coverage/known_misses.txt` and do not fail `make coverage`. The coverage run makes CI take about 55 min against the half-hour aim, because the Verilator model is built without optimization. |
-| duplicate discard | A one-LAN backlog tail leaves a trial open, and a reboot within the forget time whose numbers fall into it is confirmed from the stale bits, so up to a trial of the new stream's first frames is lost (review V1, open). |
-| duplicate discard | A pair of copies older than the window, late on both LANs, confirms a trial and moves the window base back, so newer frames are delivered again (review V2, open). A LAN returning with a backlog during a restart delivers the whole backlog again (V5). |
-| duplicate discard | A restart with a LAN skew of 64 frames or more delivers the late LAN's copies again (out of window, `dd_model_cases`). Raising the forget time can bring back an entry that had expired under the old value until the sweep removes it. The node table grew to 418-bit entries and 112 register-file macros with the wider trial window. |
-| proofs | `dd_first` and `dd_once` reach one request per port from their start state; a second request did not finish in time. One valid entry per node is assumed in the unit proofs and checked only by a simulation assertion. `tx_stale` holds two queued descriptors per LAN only in the long run, and presets are outside it. |
+| layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations (best of two settings each: 422 and 389, spacing, end-of-line and short faults on M4 at macro pin edges), so neither has routed timing, and no routed `tbr_gsub` netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` were laid out at reduced sizes (`pnr/sizes.mk`). |
+| synthesis | `make synth` passes with 2.2 ps to spare, on the walker's input buffer count of `tbr_gsub` behind the walker's pop. Whole-top runs have moved by tens of picoseconds between builds of unchanged units, so the margin is thin. Forming the count from the buffer's pointers would take the pop off that path; it was not done. |
+| reset | `gate_xreset_free_order`: when the core leaves reset before a GMII clock has ticked under its own reset, which the stated power-up order forbids, the netlist simulation keeps `tx_en`, `tx_er`, `o_axis_rx_tvalid` and `o_sub_quality` unknown. |
+| receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
+| supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. |
+| duplicate discard | A LAN returning with a backlog during a restart delivers the whole backlog again (review V5). A restart is confirmed only once the node has been quiet for 100 ms, so a node that restarts its numbers without that silence has the frames that fall into its old window discarded until then. A pair delayed on both LANs by more than 100 ms is taken for a restart and delivered again, a backlog that returns more than 80 ms after the node stopped can leave a trial that a later restart confirms, and a restart within 20 ms of the old stream's last out-of-window copy can meet that copy's trial; no test covers these limits. A restart with a LAN skew of 64 frames or more delivers the late LAN's copies again. Raising the forget time can bring back an entry that had expired until the sweep removes it. |
+| proofs | `dd_first` and `dd_once` reach one request per port from their start state. One valid entry per node is assumed in the unit proofs and checked only by a simulation assertion. `tx_stale` holds two queued descriptors per LAN only in the long run, and presets are outside it. The Murphi message model `dd_msg` took 354 s in `make model` under load, over the five-minute aim (233 s alone). |
 | transmit | Two copies of one publication can both wait behind a full-size host frame when t_min is short, so the second waits for the host frame and the first copy; `tx_express_load` allows for it and counts such copies. The worst trip-to-SFD by the units' stated bounds is 390.4 ns of 400 ns. |
-| registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. Window 5 answers reads of write-only registers with SLVERR where the other windows answer OKAY with zero, and supervision counters lose an increment that meets a clearing write; both are specified. There is no global enable or soft reset register. |
-| testbench | The transmit model counts TX_FRAMES at frame end while the block counts at SFD, so a test must quiet the wires before it reads those counters. A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. |
+| registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. Window 5 answers reads of write-only registers with SLVERR where the other windows answer OKAY with zero, and supervision counters lose an increment that meets a clearing write; both are specified. There is no global enable or soft reset register. How soon after an SFD the TX_FRAMES counters show it is not specified. |
+| coverage | Functions in packages (`tbr_regs_pkg.sv`, `tbr_tx_pkg.sv`) get no line or branch points in Verilator, so their arms are not measured. A case arm that ends in `return` inside a function is not counted either, which is why the publisher's read-back functions assign a result and return once. |
+| testbench | A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. The transmit unit tests write their captures under `build/test/` whatever build folder is given, and `dv/mutants/run.py` runs only through make. |
