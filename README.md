@@ -191,7 +191,7 @@ fast (BC) corners, and the router's DRC count (`make pnr-<unit>`).
 | `tbr_dd` | 4 nodes, 8-frame window | 13,025 | 1,809 | 219.7 / 741.0 | 50.7 / 14.9 | 0 | pass |
 | `tbr_tx` | 4 descriptors per queue | 54,838 | 25,587 | 280.1 / 788.1 | 46.6 / 11.3 | 0 | pass |
 | `tbr_gpub` | 16 publications | not read | not read | not timed | not timed | 422 best, 528 on the final RTL | fail |
-| `tbr_gsub` | full | not read | not read | not timed | not timed | 389 best | fail |
+| `tbr_gsub` | full | not read | not read | not timed | not timed | 389 best, 2,414 on the final RTL | fail |
 
 `tbr_classify` and `tbr_tx` were laid out from 05343e4, whose RTL of those
 units is unchanged; the others from the final RTL. The equivalence checker
@@ -220,7 +220,7 @@ twice or drop it outside the network and node bounds stated in
 
 | Area | Issue |
 | --- | --- |
-| layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations (best of two settings each: 422 and 389, spacing, end-of-line and short faults on M4 at macro pin edges), so neither has routed timing, and no routed `tbr_gsub` netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` were laid out at reduced sizes (`pnr/sizes.mk`). |
+| layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations (best of two settings each: 422 and 389 at 05343e4, spacing, end-of-line and short faults on M4 at macro pin edges; 528 and 2,414 with the same settings on the final RTL), so neither has routed timing, and no routed `tbr_gsub` netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` were laid out at reduced sizes (`pnr/sizes.mk`). |
 | synthesis | `make synth` passes with 2.2 ps to spare, on the walker's input buffer count of `tbr_gsub` behind the walker's pop. Whole-top runs have moved by tens of picoseconds between builds of unchanged units, so the margin is thin. Forming the count from the buffer's pointers would take the pop off that path; it was not done. |
 | reset | `gate_xreset_free_order`: when the core leaves reset before a GMII clock has ticked under its own reset, which the stated power-up order forbids, the netlist simulation keeps `tx_en`, `tx_er`, `o_axis_rx_tvalid` and `o_sub_quality` unknown. |
 | receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
