@@ -2,10 +2,10 @@
 # gate.mk : eqcheck of unit netlists and gate-level runs in Poppy
 # =============================================================================
 
-# make eqcheck-<unit>                  synthesize the unit with stages, prove it
-# make eqcheck-<unit> NETLIST=FILE     prove another netlist of the unit, such
+# make equiv-<unit>                    synthesize the unit with stages, prove it
+# make equiv-<unit> NETLIST=FILE       prove another netlist of the unit, such
 #                                      as a routed one, in <unit>-netlist
-# make eqcheck                         every unit, then the table of results
+# make equiv                           every unit, then the table of results
 #
 # A netlist given by NETLIST is taken at the layout's size of its unit
 # (PNR_DEFINES_<unit> and PNR_PARAMETERS_<unit>), or at full size with
@@ -39,9 +39,9 @@ eq_defines    = $(if $(eq_sized),$(PNR_DEFINES_$(1)))
 eq_parameters = $(if $(eq_sized),$(PNR_PARAMETERS_$(1)))
 eq_synth      = $(EQ_DIR)/synth$(if $(call eq_defines,$(1))$(call eq_parameters,$(1)),-layout)/$(1)
 
-.PHONY: eqcheck eqcheck-summary $(addprefix eqcheck-,$(SYNTH_UNITS))
+.PHONY: equiv equiv-summary $(addprefix equiv-,$(SYNTH_UNITS))
 
-$(addprefix eqcheck-,$(SYNTH_UNITS)): eqcheck-%:
+$(addprefix equiv-,$(SYNTH_UNITS)): equiv-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@if [ -z "$(NETLIST)" ] || [ ! -d $(call eq_synth,$*)/stages ]; then \
 	  SYNTH_DEFINES="$(call eq_defines,$*)" SYNTH_PARAMETERS="$(call eq_parameters,$*)" \
@@ -59,15 +59,15 @@ $(addprefix eqcheck-,$(SYNTH_UNITS)): eqcheck-%:
 	  --wall $(EQ_WALL) --threads $(EQ_THREADS)
 
 # every unit runs, so one failure does not hide the others
-eqcheck:
+equiv:
 	@status=0; \
 	for unit in $(SYNTH_UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck-$$unit || status=1; \
+	  $(MAKE) --no-print-directory equiv-$$unit || status=1; \
 	done; \
-	$(MAKE) --no-print-directory eqcheck-summary; \
+	$(MAKE) --no-print-directory equiv-summary; \
 	exit $$status
 
-eqcheck-summary:
+equiv-summary:
 	@printf "%-16s %-6s %9s %7s %8s  %s\n" unit exit cells macros seconds verdict
 	@for unit in $(SYNTH_UNITS) $(addsuffix -netlist,$(SYNTH_UNITS)); do \
 	  file=$(EQ_DIR)/$$unit/result.txt; \
