@@ -82,7 +82,7 @@ captures), `coverage` (line, branch and cover-point coverage in Verilator),
 Outside CI, `make formal-long` runs the long proofs, `make model` the Murphi
 models of duplicate discard, and `make synth` synthesizes and times the
 design in ASAP7. `make pnr` lays out each unit (`make pnr-<unit>` one of
-them) from `pnr/config.mk` and `syn/tbr_unit.sdc`, `make eqcheck` proves each
+them) from `pnr/config.mk` and `syn/tbr_unit.sdc`, `make equiv` proves each
 unit's netlist equal to its RTL (`NETLIST=FILE` for a routed one),
 `make gate-sim` runs the test `gate_smoke` on the synthesized top, and
 `make gate-xreset` starts that netlist from unknown values and checks every
@@ -195,10 +195,10 @@ fast (BC) corners, and the router's DRC count (`make pnr-<unit>`).
 
 `tbr_classify` and `tbr_tx` were laid out from 05343e4, whose RTL of those
 units is unchanged; the others from the final RTL. The equivalence checker
-proves every unit's synthesized netlist equal to its RTL (`make eqcheck`,
+proves every unit's synthesized netlist equal to its RTL (`make equiv`,
 exit 0 for all eight; `tbr_gmii_rx`, `tbr_classify` and `tbr_tx` were proved
 at earlier commits with the same RTL of those units), and the routed netlists of the six units that pass
-layout (`make eqcheck-<unit> NETLIST=…`, exit 0, from 4 s for `tbr_clk` to
+layout (`make equiv-<unit> NETLIST=…`, exit 0, from 4 s for `tbr_clk` to
 199 s for `tbr_classify`). The synthesized top passes `gate_smoke` in the
 simulator (`make gate-sim`: a trip reaches both LANs in 152.3 ns as a GOOSE
 frame with PRP trailer, and a PRP pair reaches the host once, 373 checks).
