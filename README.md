@@ -131,20 +131,20 @@ run decoded 4,266 frames, 2,100 of them GOOSE with the PRP trailer, with no
 fault.
 
 The table gives the checks of `make ci` as last run by `.ci/run` in a clean
-clone of d46cd35 on 8 cores, with layout and equivalence runs loading the
-machine at the same time.
+clone on 8 cores with nothing else running.
 
 | Check | Result |
 | --- | --- |
 | `make test` | 153 passed, 0 failed, no known-issue test |
 | `make coverage` | block 99.5 % of lines and 98.8 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
 | `make mutants` | 30 rows: 27 killed, 2 proved equivalent by `dv/mutants/equiv.py` (eqy), 1 waived by reading |
-| `make formal` | 18 proofs: the 16 of the CI set pass in 6 min on 8 jobs; `make formal-long` runs the other 2 |
+| `make formal` | 18 proofs: the 16 of the CI set pass in 6.8 min on 8 jobs; `make formal-long` runs the other 2 |
 | `make lint`, `make elab` | clean |
-| `.ci/run` | 35.9 min in all: `make test` about 8 min, `make coverage` 20.8 min (the transmit unit's model build, 20 min on the loaded machine, is its tail; 15.3 min on a quieter machine), `make formal` 6 min |
+| `.ci/run` | 29.4 min in all: `make test` about 8 min, `make coverage` 14.4 min (the transmit unit's model build, 14 min, is its tail), `make formal` 6.8 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
-gives each with its depth and its process time in that run.
+gives each with its depth and its process time in an earlier `.ci/run` of
+the same RTL, on a loaded machine.
 
 | Proof | Property | Depth | Time | Run by |
 | --- | --- | --- | --- | --- |
