@@ -32,7 +32,6 @@ module tbr_gsub_inbuf
   logic         [INBUF_AW-1:0] wr_ptr_r;
   logic         [INBUF_AW-1:0] rd_ptr_r;
   logic                        head_valid_r;
-  logic         [  INBUF_AW:0] count_r;
   logic                        in_frame_r;
   logic                        in_overrun_r;
 
@@ -46,14 +45,15 @@ module tbr_gsub_inbuf
   logic                        store_empty;
   logic                        load;
   logic         [INBUF_AW-1:0] store_used;
+  logic         [  INBUF_AW:0] count;
 
   // ===========================================================================
   // Write side: one word of room stays free for the end word of the frame
   // ===========================================================================
 
   assign accept = i_word.valid && (i_word.sof || in_frame_r);
-  assign room        = i_word.eof ? (count_r < (INBUF_AW + 1)'(INBUF_N))
-                                  : (count_r < (INBUF_AW + 1)'(INBUF_N - 1));
+  assign room        = i_word.eof ? (count < (INBUF_AW + 1)'(INBUF_N))
+                                  : (count < (INBUF_AW + 1)'(INBUF_N - 1));
   assign drop_data = !i_word.sof && !i_word.eof && in_overrun_r;
   assign write = accept && room && !drop_data;
   assign overrun_nxt = i_word.sof ? !room : (in_overrun_r || !room);
@@ -80,12 +80,15 @@ module tbr_gsub_inbuf
   assign store_empty = (wr_ptr_r == rd_ptr_r);
   assign load = take && !store_empty;
 
+  // The count is formed from the pointers and the head flag, so the walker's
+  // pop reaches only register enables and no adder.
+  assign count = (INBUF_AW + 1)'(store_used) + (INBUF_AW + 1)'(head_valid_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r        <= '0;
       rd_ptr_r        <= '0;
       head_valid_r    <= 1'b0;
-      count_r         <= '0;
       in_frame_r      <= 1'b0;
       in_overrun_r    <= 1'b0;
       o_start_lost    <= 1'b0;
@@ -96,7 +99,6 @@ module tbr_gsub_inbuf
       if (write) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (load) rd_ptr_r <= rd_ptr_r + 1'b1;
       if (take) head_valid_r <= load;
-      count_r <= count_r + (INBUF_AW + 1)'(write) - (INBUF_AW + 1)'(i_pop);
       o_start_lost <= accept && i_word.sof && !room;
 
       if (accept) begin
@@ -140,7 +142,7 @@ module tbr_gsub_inbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && i_word.eof |-> room);
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (INBUF_AW + 1)'(INBUF_N));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= (INBUF_AW + 1)'(INBUF_N));
 
   a_no_pop_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
@@ -150,10 +152,6 @@ module tbr_gsub_inbuf
   a_store_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !head_valid_r |-> (store_used <= INBUF_AW'(1)));
-
-  a_store_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r == (INBUF_AW + 1)'(store_used) + (INBUF_AW + 1)'(head_valid_r));
 
   a_store_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
