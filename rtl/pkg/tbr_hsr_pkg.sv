@@ -79,7 +79,7 @@ package tbr_hsr_pkg;
   typedef struct packed {
     logic                  valid;
     logic                  accept;    // the port is enabled
-    logic                  tagged;    // EtherType 0x892F after SA or after one VLAN tag
+    logic                  has_tag;   // EtherType 0x892F after SA or after one VLAN tag
     logic                  vlan;
     logic                  own_src;   // SA is the node's own MAC
     logic                  own_dst;   // DA is the node's own unicast MAC
