@@ -5,15 +5,19 @@
 module tbr_tx_mac
   import tbr_pkg::*;
   import tbr_tx_pkg::*;
-(
+#(
+    // FIFO word; with FRAME_CTRL set it also carries the raw and stomp bits
+    parameter type word_t = tx_word_t,
+    parameter bit FRAME_CTRL = 1'b0
+) (
     input logic i_tx_clk,
     input logic i_tx_rst_n,
 
     // transmit FIFO, read side
-    input  logic     i_fifo_valid,
-    input  tx_word_t i_fifo_data,
-    output logic     o_fifo_ready,
-    input  logic     i_fifo_flush,
+    input  logic  i_fifo_valid,
+    input  word_t i_fifo_data,
+    output logic  o_fifo_ready,
+    input  logic  i_fifo_flush,
 
     // frame-queued level from the core
     input logic i_queued,
@@ -60,6 +64,8 @@ module tbr_tx_mac
   logic [      7:0] data_byte;
   logic             word_end;
   logic [     31:0] fcs;
+  logic             word_raw;
+  logic             word_stomp;
 
   mac_e             state_nxt;
   logic [      2:0] count_nxt;
@@ -84,6 +90,20 @@ module tbr_tx_mac
       .i_async(i_queued),
       .o_sync (queued)
   );
+
+  // ===========================================================================
+  // Frame controls
+  // ===========================================================================
+
+  // A raw frame is sent as it is, without FCS. A stomped frame ends with TX_ER
+  // on its last byte, which toggles the underrun flag like a FIFO underrun.
+  if (FRAME_CTRL) begin : g_ctrl
+    assign word_raw   = i_fifo_data.raw;
+    assign word_stomp = i_fifo_data.stomp;
+  end else begin : g_no_ctrl
+    assign word_raw   = 1'b0;
+    assign word_stomp = 1'b0;
+  end
 
   // ===========================================================================
   // Transmit state machine
@@ -161,7 +181,13 @@ module tbr_tx_mac
             txd_nxt   = data_byte;
             crc_nxt   = crc32_byte(crc_r, data_byte);
             count_nxt = word_end ? 3'd0 : count_r + 1'b1;
-            if (word_end && i_fifo_data.last) state_nxt = M_FCS;
+            if (word_end && i_fifo_data.last) begin
+              state_nxt = word_raw ? M_IDLE : M_FCS;
+              if (word_stomp) begin
+                tx_er_nxt    = 1'b1;
+                underrun_nxt = !underrun_r;
+              end
+            end
           end
         end
 
