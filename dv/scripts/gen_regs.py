@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_regs.py : register map outputs from tbr_regs_map.csv
+# gen_regs.py : register map outputs from the register lists
 # =============================================================================
 """Writes the C header, the testbench offsets, the window-0 RTL constants and
-the register map tables of the specification from rtl/regs/tbr_regs_map.csv.
-With --check it writes nothing and fails when a committed output differs."""
+the register map tables of the specification of each block from its register
+list: rtl/regs/tbr_regs_map.csv for tbr_prp and rtl/hsr_regs/tbr_hsr_regs_map.csv
+for tbr_hsr. With --check it writes nothing and fails when a committed output
+differs."""
 
 import argparse
 import csv
@@ -12,17 +14,43 @@ import os
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-SOURCE = "rtl/regs/tbr_regs_map.csv"
 WINDOW_SIZE = 0x10000
-TB_PREFIX = {"REGS": "", "CLK": "CLK.", "CLS": "CLS.", "DD": "DD.", "SUB": "SUB.",
-             "PUB": "PUB.", "TX": "TX."}
-UNIT_TITLE = {"REGS": "tbr_regs", "CLK": "tbr_clk", "CLS": "tbr_classify", "DD": "tbr_dd",
-              "SUB": "tbr_gsub", "PUB": "tbr_gpub", "TX": "tbr_tx"}
 ACCESS_TEXT = {"RO": "RO", "RW": "RW", "WO": "WO", "W1C": "RW1C", "WC": "RO, WC"}
 
+# one entry per block: its list, the names of its windows and its outputs
+MAPS = {
+    "prp": {
+        "source": "rtl/regs/tbr_regs_map.csv",
+        "c_prefix": "TBR",
+        "guard": "TBR_PRP_REGS_H",
+        "package": "tbr_regs_map_pkg",
+        "tb_prefix": {"REGS": "", "CLK": "CLK.", "CLS": "CLS.", "DD": "DD.", "SUB": "SUB.",
+                      "PUB": "PUB.", "TX": "TX."},
+        "unit_title": {"REGS": "tbr_regs", "CLK": "tbr_clk", "CLS": "tbr_classify",
+                       "DD": "tbr_dd", "SUB": "tbr_gsub", "PUB": "tbr_gpub", "TX": "tbr_tx"},
+        "outputs": {"header": "include/tbr_prp_regs.h",
+                    "testbench": "dv/tb/tbr_prp_tb_regs_map.svh",
+                    "rtl": "rtl/regs/tbr_regs_map_pkg.sv",
+                    "tables": "doc/interface/regmap.rst"},
+    },
+    "hsr": {
+        "source": "rtl/hsr_regs/tbr_hsr_regs_map.csv",
+        "c_prefix": "TBR_HSR",
+        "guard": "TBR_HSR_REGS_H",
+        "package": "tbr_hsr_regs_map_pkg",
+        "tb_prefix": {"REGS": "", "CLK": "CLK.", "DD": "DD."},
+        "unit_title": {"REGS": "tbr_hsr_regs", "CLK": "tbr_clk", "DD": "tbr_hsr_dd"},
+        "outputs": {"header": "include/tbr_hsr_regs.h",
+                    "testbench": "dv/tb/hsr/tbr_hsr_tb_regs_map.svh",
+                    "rtl": "rtl/hsr_regs/tbr_hsr_regs_map_pkg.sv",
+                    "tables": "doc/hsr/regmap.rst"},
+    },
+}
 
-def read_map():
-    with open(os.path.join(ROOT, SOURCE)) as handle:
+
+def read_map(spec):
+    source = spec["source"]
+    with open(os.path.join(ROOT, source)) as handle:
         rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     seen = {}
     for row in rows:
@@ -30,12 +58,14 @@ def read_map():
         for key in ("offset", "count", "stride"):
             row[key] = int(row[key], 0)
         if row["access"] not in ACCESS_TEXT:
-            sys.exit(f"{SOURCE}: {row['name']}: unknown access {row['access']}")
+            sys.exit(f"{source}: {row['name']}: unknown access {row['access']}")
+        if row["unit"] not in spec["unit_title"]:
+            sys.exit(f"{source}: {row['name']}: unknown unit {row['unit']}")
         row["address"] = row["window"] * WINDOW_SIZE + row["offset"]
         for index in range(row["count"]):
             word = row["address"] + index * row["stride"]
             if word % 4 or word in seen:
-                sys.exit(f"{SOURCE}: {row['name']} overlaps {seen.get(word)} or is unaligned")
+                sys.exit(f"{source}: {row['name']} overlaps {seen.get(word)} or is unaligned")
             seen[word] = row["name"]
     return rows
 
@@ -47,9 +77,9 @@ def fields(row):
         yield name, int(high), int(low or high)
 
 
-def c_name(row):
+def c_name(spec, row):
     unit = "" if row["unit"] == "REGS" else row["unit"] + "_"
-    return f"TBR_{unit}{row['name']}"
+    return f"{spec['c_prefix']}_{unit}{row['name']}"
 
 
 def banner(comment, name, text, end=""):
@@ -57,14 +87,17 @@ def banner(comment, name, text, end=""):
     return f"{comment} {rule}\n{comment} {name} : {text}\n{comment} {rule}{end}\n"
 
 
-def header(rows):
-    out = ["/* " + "=" * 77, " * tbr_prp_regs.h : register map, written by dv/scripts/gen_regs.py",
-           " * " + "=" * 77 + " */", "", "#ifndef TBR_PRP_REGS_H", "#define TBR_PRP_REGS_H", ""]
-    for unit, title in UNIT_TITLE.items():
+def header(spec, rows):
+    name_h = os.path.basename(spec["outputs"]["header"])
+    guard = spec["guard"]
+    out = ["/* " + "=" * 77, f" * {name_h} : register map, written by dv/scripts/gen_regs.py",
+           " * " + "=" * 77 + " */", "", f"#ifndef {guard}", f"#define {guard}", ""]
+    for unit, title in spec["unit_title"].items():
         window = next(row["window"] for row in rows if row["unit"] == unit)
-        out.append(f"#define {'TBR_WINDOW_' + unit:<46} 0x{window * WINDOW_SIZE:05X}u /* {title} */")
+        define = f"{spec['c_prefix']}_WINDOW_{unit}"
+        out.append(f"#define {define:<46} 0x{window * WINDOW_SIZE:05X}u /* {title} */")
     for row in rows:
-        name = c_name(row)
+        name = c_name(spec, row)
         out.append("")
         out.append(f"/* {row['description']} */")
         if row["count"] > 1:
@@ -83,14 +116,15 @@ def header(rows):
     return "\n".join(out)
 
 
-def testbench(rows):
-    out = [banner("//", "tbr_prp_tb_regs_map.svh", "register offsets, written by dv/scripts/gen_regs.py"),
+def testbench(spec, rows):
+    name_svh = os.path.basename(spec["outputs"]["testbench"])
+    out = [banner("//", name_svh, "register offsets, written by dv/scripts/gen_regs.py"),
            "int unsigned reg_map[string];", "int unsigned reg_count[string];",
            "int unsigned reg_stride[string];", "string       reg_access[string];",
            "logic [31:0] reg_reset[string];", "",
            "function automatic void define_registers();"]
     for row in rows:
-        names = [TB_PREFIX[row["unit"]] + row["name"]]
+        names = [spec["tb_prefix"][row["unit"]] + row["name"]]
         if row["count"] > 1:
             names.append(names[0] + "0")
         for name in names:
@@ -107,9 +141,10 @@ def testbench(rows):
     return "\n".join(out)
 
 
-def rtl(rows):
-    out = [banner("//", "tbr_regs_map_pkg.sv", "window 0 offsets, written by dv/scripts/gen_regs.py"),
-           "package tbr_regs_map_pkg;", ""]
+def rtl(spec, rows):
+    package = spec["package"]
+    out = [banner("//", f"{package}.sv", "window 0 offsets, written by dv/scripts/gen_regs.py"),
+           f"package {package};", ""]
     for row in rows:
         if row["window"] == 0:
             out.append(f"  localparam logic [15:0] REG_{row['name']} = 16'h{row['offset']:04X};")
@@ -117,9 +152,9 @@ def rtl(rows):
     return "\n".join(out)
 
 
-def tables(rows):
+def tables(spec, rows):
     out = [".. This file is written by dv/scripts/gen_regs.py from the register list", "", ""]
-    for unit, title in UNIT_TITLE.items():
+    for unit, title in spec["unit_title"].items():
         unit_rows = [row for row in rows if row["unit"] == unit]
         window = unit_rows[0]["window"]
         heading = f"Window {window} (``{title}``)"
@@ -140,28 +175,39 @@ def tables(rows):
     return "\n".join(out)
 
 
-OUTPUTS = {"include/tbr_prp_regs.h": header, "dv/tb/tbr_prp_tb_regs_map.svh": testbench,
-           "rtl/regs/tbr_regs_map_pkg.sv": rtl, "doc/interface/regmap.rst": tables}
+WRITERS = {"header": header, "testbench": testbench, "rtl": rtl, "tables": tables}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--check", action="store_true", help="fail when an output is stale")
+    parser.add_argument("--map", choices=sorted(MAPS), action="append",
+                        help="block to handle (repeatable); every block by default")
     args = parser.parse_args()
-    rows = read_map()
-    stale = []
-    for path, writer in OUTPUTS.items():
-        text = writer(rows)
-        full = os.path.join(ROOT, path)
-        if args.check:
-            if not os.path.exists(full) or open(full).read() != text:
-                stale.append(path)
+    failed = False
+    for key in args.map or list(MAPS):
+        spec = MAPS[key]
+        rows = read_map(spec)
+        stale = []
+        for kind, path in spec["outputs"].items():
+            text = WRITERS[kind](spec, rows)
+            full = os.path.join(ROOT, path)
+            if args.check:
+                if not os.path.exists(full) or open(full).read() != text:
+                    stale.append(path)
+            else:
+                os.makedirs(os.path.dirname(full), exist_ok=True)
+                with open(full, "w") as handle:
+                    handle.write(text)
+        if stale:
+            print(f"stale outputs of {spec['source']}: {' '.join(stale)}; run dv/scripts/gen_regs.py",
+                  file=sys.stderr)
+            failed = True
         else:
-            with open(full, "w") as handle:
-                handle.write(text)
-    if stale:
-        sys.exit(f"stale outputs of {SOURCE}: {' '.join(stale)}; run dv/scripts/gen_regs.py")
-    print(f"{len(rows)} registers of {SOURCE}: outputs " + ("up to date" if args.check else "written"))
+            print(f"{len(rows)} registers of {spec['source']}: outputs "
+                  + ("up to date" if args.check else "written"))
+    if failed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

@@ -5,7 +5,9 @@
 module tbr_regs_axil
   import tbr_pkg::*;
   import tbr_regs_pkg::*;
-(
+#(
+    parameter int unsigned WIN_N = UNIT_N
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -36,13 +38,13 @@ module tbr_regs_axil
     input  logic [          31:0] i_loc_rdata,
     input  logic                  i_loc_err,
 
-    // windows 1 to 6
-    output cfg_req_t [UNIT_N-1:1] o_cfg,
-    input  cfg_rsp_t [UNIT_N-1:1] i_cfg
+    // windows 1 to WIN_N-1
+    output cfg_req_t [WIN_N-1:1] o_cfg,
+    input  cfg_rsp_t [WIN_N-1:1] i_cfg
 );
 
   localparam int unsigned WIN_W = AXIL_ADDR_W - CFG_ADDR_W;
-  localparam logic [WIN_W-1:0] WIN_LAST = WIN_W'(UNIT_N - 1);
+  localparam logic [WIN_W-1:0] WIN_LAST = WIN_W'(WIN_N - 1);
   localparam logic [3:0] STRB_FULL = 4'hF;
 
   // ===========================================================================
@@ -192,7 +194,7 @@ module tbr_regs_axil
     cfg_ack   = cfg_unit_r == '0;
     cfg_err   = i_loc_err;
     cfg_rdata = i_loc_rdata;
-    for (int unit = 1; unit < UNIT_N; unit++) begin
+    for (int unit = 1; unit < WIN_N; unit++) begin
       if (cfg_unit_r == WIN_W'(unit)) begin
         cfg_ack   = i_cfg[unit].ack;
         cfg_err   = i_cfg[unit].err;
@@ -270,7 +272,7 @@ module tbr_regs_axil
   // ===========================================================================
 
   always_comb begin
-    for (int unit = 1; unit < UNIT_N; unit++) begin
+    for (int unit = 1; unit < WIN_N; unit++) begin
       o_cfg[unit].valid = cfg_valid_r && (cfg_unit_r == WIN_W'(unit));
       o_cfg[unit].write = cfg_write_r;
       o_cfg[unit].addr  = cfg_addr_r;
@@ -357,17 +359,14 @@ module tbr_regs_axil
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cfg_acked_r || !cfg_valid_r);
 
   // at most one unit sees a request
+  logic [WIN_N-1:1] cfg_valid_any;
+
+  always_comb begin
+    for (int unit = 1; unit < WIN_N; unit++) cfg_valid_any[unit] = o_cfg[unit].valid;
+  end
+
   a_cfg_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        o_cfg[6].valid,
-        o_cfg[5].valid,
-        o_cfg[4].valid,
-        o_cfg[3].valid,
-        o_cfg[2].valid,
-        o_cfg[1].valid
-      }
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cfg_valid_any));
 
   a_cfg_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -396,7 +395,7 @@ module tbr_regs_axil
   ));
 
   // units answer only a request of their own
-  for (genvar unit = 1; unit < UNIT_N; unit++) begin : g_cfg_sva
+  for (genvar unit = 1; unit < WIN_N; unit++) begin : g_cfg_sva
     a_ack_own :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg[unit].ack |-> o_cfg[unit].valid);
   end

@@ -1,0 +1,1 @@
+rtl/hsr_parse/tbr_hsr_parse.sv
