@@ -1,0 +1,1 @@
+rtl/hsr_fwd/tbr_hsr_fwd.sv
