@@ -9,8 +9,10 @@ module tbr_regs_ring
     parameter  int unsigned PORT       = 0,
     parameter  int unsigned DEPTH      = RING_DEPTH_FULL,
     parameter  int unsigned FRAMES_MAX = FRAMES_MAX_FULL,
+    parameter  bit          HDR_INFO   = 1'b0,
     localparam int unsigned ADDR_W     = $clog2(DEPTH),
-    localparam int unsigned PTR_W      = ADDR_W + 1
+    localparam int unsigned PTR_W      = ADDR_W + 1,
+    localparam int unsigned INFO_WORDS = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,6 +21,9 @@ module tbr_regs_ring
     input rx_word_t    i_word,
     input rx_end_t     i_end,
     input cls_result_t i_cls,
+
+    // header words 0 and 1 of another frame format, used with HDR_INFO
+    input logic [INFO_WORDS-1:0][31:0] i_hdr_info,
 
     // duplicate discard
     output dd_req_t     o_dd_req,
@@ -230,10 +235,27 @@ module tbr_regs_ring
 
   assign req_out_nxt    = req_out_r + REQ_W'(dd_valid_r) - REQ_W'(verdict_r.valid);
 
-  // subscription fields serve supervision only
+  // The caller's header words are taken at the frame end, as the length and
+  // stamp are, so they stay with the frame until its commit.
+  logic [INFO_WORDS-1:0][31:0] info_hdr;
+
+  if (HDR_INFO) begin : g_info
+    logic [INFO_WORDS-1:0][31:0] info_hdr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (end_now && !pend_r) info_hdr_r <= i_hdr_info;
+    end
+
+    assign info_hdr = info_hdr_r;
+  end else begin : g_no_info
+    assign info_hdr = '0;
+  end
+
+  // fields that supervision or the other header format use
   logic unused_fields;
   assign unused_fields = ^{i_cls.sub_valid, i_cls.sub, info_cls_r.to_host, commit_verdict.valid,
-                           commit_verdict.host_accept, commit_verdict.sub_accept};
+                           commit_verdict.host_accept, commit_verdict.sub_accept, i_hdr_info,
+                           info_hdr[0][16:0]};
 
   // header words of the frame being committed
   logic [HDR_WORDS-1:0][31:0] hdr_build;
@@ -258,6 +280,10 @@ module tbr_regs_ring
     hdr_build[1] = {
       10'b0, info_cls_r.hit ? info_cls_r.entry : CLASS_W'(0), prp ? commit_verdict.seq : 16'b0
     };
+    if (HDR_INFO) begin
+      hdr_build[0] = {info_hdr[0][31:17], 1'(PORT), host_len};
+      hdr_build[1] = info_hdr[1];
+    end
     hdr_build[2] = {2'b0, info_ts_r.ns};
     hdr_build[3] = info_ts_r.sec[31:0];
   end

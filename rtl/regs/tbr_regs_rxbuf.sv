@@ -58,6 +58,7 @@ module tbr_regs_rxbuf
         .i_word       (i_rx_word[port]),
         .i_end        (i_rx_end[port]),
         .i_cls        (i_cls[port]),
+        .i_hdr_info   ('0),
         .o_dd_req     (o_dd_req[port]),
         .i_verdict    (i_verdict[port]),
         .i_headroom   (i_headroom),
