@@ -429,15 +429,30 @@ module tbr_hsr
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // requests of the last HSR_HDR_LAT and HSR_END_LAT cycles, newest in bit 0
+  logic [PORT_N-1:0][HSR_HDR_LAT-1:0] sva_hdr_r;
+  logic [PORT_N-1:0][HSR_HDR_LAT-1:0] sva_admit_r;
+  logic [PORT_N-1:0][HSR_END_LAT-1:0] sva_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_hdr_r   <= '0;
+      sva_admit_r <= '0;
+      sva_end_r   <= '0;
+    end else begin
+      for (int port = 0; port < PORT_N; port++) begin
+        sva_hdr_r[port]   <= {sva_hdr_r[port][HSR_HDR_LAT-2:0], hdr[port].valid};
+        sva_admit_r[port] <= {sva_admit_r[port][HSR_HDR_LAT-2:0], fwd_admitted[port]};
+        sva_end_r[port]   <= {sva_end_r[port][HSR_END_LAT-2:0], end_req[port].valid};
+      end
+    end
+  end
+
   for (genvar port = 0; port < PORT_N; port++) begin : g_sva
     // every header record gets its forwarding verdict a fixed time later
     a_fwd_verdict_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hdr[port].valid |-> ##HSR_HDR_LAT fwd_verdict[port].valid);
-
-    a_fwd_verdict_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_verdict[port].valid |-> $past(hdr[port].valid, HSR_HDR_LAT));
+      fwd_verdict[port].valid == sva_hdr_r[port][HSR_HDR_LAT-1]);
 
     // one frame-end request per end record, and its verdict a fixed time later
     a_end_request :
@@ -446,17 +461,12 @@ module tbr_hsr
 
     a_host_verdict_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_req[port].valid |-> ##HSR_END_LAT host_verdict[port].valid);
+      host_verdict[port].valid == sva_end_r[port][HSR_END_LAT-1]);
 
-    a_host_verdict_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      host_verdict[port].valid |-> $past(end_req[port].valid, HSR_END_LAT));
-
-    // a frame the table never saw is neither forwarded nor delivered as a copy
+    // only an admitted frame is forwarded
     a_no_forward_unadmitted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_verdict[port].valid && fwd_verdict[port].forward |->
-        $past(fwd_admitted[port], HSR_HDR_LAT));
+      fwd_verdict[port].valid && fwd_verdict[port].forward |-> sva_admit_r[port][HSR_HDR_LAT-1]);
 
     // the forward path reports every frame end together with the parser
     a_fwd_end_aligned :
