@@ -157,6 +157,10 @@ module tbr_hsr
     .o_tick_ms   (tick_ms)
   );
 
+  // the monotonic time and the microsecond tick serve no unit of the node
+  logic unused_time;
+  assign unused_time = ^{mono_time, tick_us};
+
   // ===========================================================================
   // Receive ports and parsers
   // ===========================================================================
