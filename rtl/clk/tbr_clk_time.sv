@@ -79,11 +79,19 @@ module tbr_clk_time
 
   // All four wrap candidates are formed in parallel and the sign bits pick
   // one, so the stage holds a single 33-bit addition. The seconds change is
-  // passed on decoded, one flag for each of +2, +1 and -1.
+  // passed on decoded, one flag for each of +2, +1 and -1. Each addition is
+  // split in two, with the upper half formed for both carries out of the
+  // lower half, because a full-width carry chain followed by the selection
+  // missed the core clock.
+  localparam int unsigned NS_LO_W = 16;
+  localparam int unsigned NS_HI_W = NS_SUM_W - NS_LO_W;
+
   logic        [    NS_W-1:0] ns_r;
   logic                       sec_up2_r;
   logic                       sec_up1_r;
   logic                       sec_down_r;
+  logic        [   NS_LO_W:0] ns_lo_sum    [4];
+  logic        [ NS_HI_W-1:0] ns_hi_sum    [4] [2];
   logic signed [NS_SUM_W-1:0] ns_cand      [4];
   logic        [    NS_W-1:0] ns_nxt;
   logic                       sec_up2_nxt;
@@ -92,7 +100,13 @@ module tbr_clk_time
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      ns_cand[k] = $signed({3'd0, ns_r}) + offset_r[k] + $signed({32'd0, frac_carry_r});
+      ns_lo_sum[k] = {1'b0, ns_r[NS_LO_W-1:0]} + {1'b0, offset_r[k][NS_LO_W-1:0]}
+                   + (NS_LO_W + 1)'(frac_carry_r);
+      for (int carry = 0; carry < 2; carry++) begin
+        ns_hi_sum[k][carry] = NS_HI_W'(ns_r[NS_W-1:NS_LO_W]) + offset_r[k][NS_SUM_W-1:NS_LO_W]
+                            + NS_HI_W'(carry);
+      end
+      ns_cand[k] = {ns_hi_sum[k][ns_lo_sum[k][NS_LO_W]], ns_lo_sum[k][NS_LO_W-1:0]};
     end
     sec_up2_nxt  = 1'b0;
     sec_up1_nxt  = 1'b0;

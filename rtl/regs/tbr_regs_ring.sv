@@ -173,12 +173,15 @@ module tbr_regs_ring
 
   // The distances of both write positions from the release position are kept
   // in registers beside the pointers, so the receive word only selects between
-  // finished fits and headroom results on its way to the keep decision.
+  // finished fits and headroom results on its way to the keep decision. The
+  // write fit takes the top bit of base plus increment from an AND of the
+  // lower base bits, because the adder's carry chain was too slow to reach the
+  // write enable.
   assign idle_next  = idle_ptr_r + 1'b1;
   assign wr_next    = wr_ptr_r + 1'b1;
   assign idle_fits  = !idle_used_r[ADDR_W];
   assign wr_used_r  = wr_base_r + PTR_W'(wr_inc_r);
-  assign wr_fits    = !wr_used_r[ADDR_W];
+  assign wr_fits    = !(wr_base_r[ADDR_W] ^ (wr_inc_r && (&wr_base_r[ADDR_W-1:0])));
   assign idle_below = FILL_W'(idle_used_r) < i_headroom;
   assign wr_below   = FILL_W'(wr_used_r) < i_headroom;
 
