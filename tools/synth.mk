@@ -4,6 +4,8 @@
 
 # make synth            whole top (rtl/tbr_prp.f), syn/tbr_prp.sdc
 # make synth-<unit>     one unit alone, syn/tbr_unit.sdc
+# make synth-hsr        whole HSR node (rtl/tbr_hsr.f), syn/tbr_hsr.sdc
+# make synth-hsr_<unit> one HSR unit alone, syn/tbr_unit.sdc
 # make synth-summary    syn/summary.rst from the reports in $(BUILD)/synth
 # make synth-snapshot   the committed rtl/ of HEAD in $(BUILD)/synth/head; give
 #                       SYNTH_ROOT=$(BUILD)/synth/head to a run to read it there
@@ -18,6 +20,22 @@ SYNTH_DIR      = $(BUILD)/synth
 
 # units kept as modules in the top run, for cells and area by unit
 SYNTH_KEEP    := $(addprefix tbr_,$(SYNTH_UNITS))
+
+# HSR node: its own units, which also use the shared clock and receive units
+SYNTH_HSR_UNITS := hsr_parse hsr_dd hsr_fwd hsr_tx hsr_host hsr_regs
+SYNTH_HSR_KEEP  := tbr_clk tbr_gmii_rx $(addprefix tbr_,$(SYNTH_HSR_UNITS))
+
+# sources of each HSR unit beyond rtl/common/tbr_common.f and its own list
+SYNTH_HSR_PKG            := rtl/pkg/tbr_hsr_pkg.sv
+SYNTH_SOURCES_hsr_parse  := $(SYNTH_HSR_PKG)
+SYNTH_SOURCES_hsr_dd     := $(SYNTH_HSR_PKG) rtl/dd/tbr_dd_pkg.sv rtl/dd/tbr_dd_window.sv
+SYNTH_SOURCES_hsr_fwd    := $(SYNTH_HSR_PKG)
+SYNTH_SOURCES_hsr_tx     := $(SYNTH_HSR_PKG) rtl/tx/tbr_tx_pkg.sv rtl/tx/tbr_tx_mac.sv \
+                            rtl/tx/tbr_tx_stamp.sv
+SYNTH_SOURCES_hsr_host   := $(SYNTH_HSR_PKG) rtl/regs/tbr_regs_pkg.sv rtl/regs/tbr_regs_ring.sv \
+                            rtl/regs/tbr_regs_reader.sv
+SYNTH_SOURCES_hsr_regs   := $(SYNTH_HSR_PKG) rtl/tx/tbr_tx_pkg.sv rtl/regs/tbr_regs_pkg.sv \
+                            rtl/regs/tbr_regs_axil.sv
 
 # the commit that the sources come from, marked where rtl/ has local changes;
 # taken when the run starts, as commits may land while it runs
@@ -54,13 +72,20 @@ define synth_run
 	@python3 tools/synth_summary.py --check $(SYNTH_DIR)/$(2)
 endef
 
-.PHONY: synth synth-summary synth-snapshot $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth synth-hsr synth-summary synth-snapshot $(addprefix synth-,$(SYNTH_UNITS)) \
+  $(addprefix synth-,$(SYNTH_HSR_UNITS))
 
 synth:
 	$(call synth_run,tbr_prp,$(call synth_folder,top),syn/tbr_prp.sdc,$(SYNTH_KEEP),$(RTL_F),make synth)
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call synth_run,tbr_$*,$(call synth_folder,$*),syn/tbr_unit.sdc,,rtl/common/tbr_common.f rtl/$*/tbr_$*.f,make synth-$*)
+
+synth-hsr:
+	$(call synth_run,tbr_hsr,$(call synth_folder,hsr),syn/tbr_hsr.sdc,$(SYNTH_HSR_KEEP),$(HSR_F),make synth-hsr)
+
+$(addprefix synth-,$(SYNTH_HSR_UNITS)): synth-%:
+	$(call synth_run,tbr_$*,$(call synth_folder,$*),syn/tbr_unit.sdc,,rtl/common/tbr_common.f $(SYNTH_SOURCES_$*) rtl/$*/tbr_$*.f,make synth-$*)
 
 synth-summary:
 	python3 tools/synth_summary.py --write syn/summary.rst $(SYNTH_DIR)

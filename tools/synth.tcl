@@ -2,8 +2,9 @@
 # synth.tcl : gatesyn script for one unit or the whole top
 # =============================================================================
 
-# gatesyn tools/synth.tcl TOP OUT_DIR SDC KEEP_MODULES FILELIST..
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC KEEP_MODULES SOURCE..
 #   KEEP_MODULES: modules kept as hierarchy for area by unit ("" for none)
+#   SOURCE: a file list (.f) or one source file
 # Environment: SYNTH_LIB_DIR (the ASAP7 NLDM folder), SYNTH_THREADS,
 # SYNTH_EFFORT (medium or high), for trial runs SYNTH_BLACKBOX (modules
 # read for their ports only), and for reduced sizes SYNTH_DEFINES and
@@ -77,8 +78,12 @@ proc list_files {list_file} {
 }
 
 set sources {}
-foreach list_file $file_lists {
-  lappend sources {*}[list_files $list_file]
+foreach source $file_lists {
+  if {[string match "*.f" $source]} {
+    lappend sources {*}[list_files $source]
+  } else {
+    lappend sources $source
+  }
 }
 
 # Reduced sizes: SYNTH_DEFINES holds macros (NAME or NAME=VALUE) and

@@ -5,9 +5,10 @@
 """Read the reports that tools/synth.tcl leaves in one folder per run.
 
 --check DIR       check one run: every report is there and parses, no clock
-                  was given up (FLOW-042), and no endpoint has negative slack
-                  at the slow corner. The layout estimate (FLOW-040) is
-                  printed but decides nothing: a run passes on its endpoints.
+                  was given up (FLOW-042), no endpoint has negative slack
+                  at the slow corner, and an HSR run holds no fakeregfile
+                  macro. The layout estimate (FLOW-040) is printed but
+                  decides nothing: a run passes on its endpoints.
 --write FILE ROOT write the summary of every run below ROOT into FILE.
 """
 
@@ -27,6 +28,10 @@ ESTIMATE_MISS_RE = re.compile(r"missed by (\d+) ps")
 HEADROOM_RE = re.compile(r"\[FLOW-041\] .*a build for speed would have some (-?\d+) ps to spare")
 
 UNIT_ORDER = ["clk", "gmii_rx", "classify", "dd", "regs", "gsub", "gpub", "tx"]
+HSR_UNIT_ORDER = ["hsr_parse", "hsr_dd", "hsr_fwd", "hsr_tx", "hsr_host", "hsr_regs"]
+
+# whole-design runs: folder name, top module and the target that makes it
+WHOLE_RUNS = [("top", "tbr_prp", "make synth"), ("hsr", "tbr_hsr", "make synth-hsr")]
 
 
 class ReportError(Exception):
@@ -209,6 +214,12 @@ def failures(run):
     if run["negative"]:
         reasons.append(f"{len(run['negative'])} endpoints with negative slack, worst "
                        f"{min(slack for _, _, slack in run['negative']):.1f} ps")
+    # the HSR node takes no small register-file macros, whose pins the router
+    # could not reach in the layouts of tbr_prp
+    if run["name"].split("-")[0] in ["hsr"] + HSR_UNIT_ORDER:
+        for cell, count in sorted(run["macros"].items()):
+            if cell.startswith("fakeregfile"):
+                reasons.append(f"{cell} x {count} in an HSR netlist")
     return reasons
 
 
@@ -269,6 +280,34 @@ def slack_text(worst):
     return f"{worst['slack']:.1f}"
 
 
+def module_table(top, top_module, target):
+    """Cells, area and macros of each kept module of one whole-design run."""
+    if top is None:
+        return [f"The whole design ``{top_module}`` has not been synthesized (``{target}``),",
+                "so there is no area by unit within it.", ""]
+    rows = []
+    names = [name for name in top["modules"] if name != "design hierarchy"]
+    plain = {name: re.sub(r"(__[0-9a-f]+)?(\$\d+)?$", "", name) for name in names}
+    seen = {}
+    for name in sorted(names, key=lambda name: (plain[name] == top_module, plain[name])):
+        module = top["modules"][name]
+        label = f"``{plain[name]}``"
+        if list(plain.values()).count(plain[name]) > 1:
+            seen[plain[name]] = seen.get(plain[name], 0) + 1
+            label += f" (copy {seen[plain[name]]})"
+        if plain[name] == top_module:
+            label += " (top level only)"
+        macros = ", ".join(f"``{cell}`` x {count}" for cell, count in
+                           sorted(module["types"].items()) if MACRO_RE.match(cell))
+        rows.append([label, module["cells"], f"{module['area']:.1f}", macros or "none"])
+    rows.append(["whole design", top["whole"]["cells"], f"{top['whole']['area']:.1f}",
+                 ", ".join(f"``{cell}`` x {count}" for cell, count in
+                           sorted(top["macros"].items())) or "none"])
+    return table(f"Within the whole design (``{top['runtime']['target']}``), each unit is"
+                 " kept as a module; its row counts its own cells, macros included.",
+                 ["Module", "Cells", "Area", "Macros"], rows)
+
+
 def write(summary, root):
     root = Path(root)
     runs = []
@@ -277,7 +316,8 @@ def write(summary, root):
             runs.append(read_run(folder))
     if not runs:
         raise ReportError(f"{root}: no synthesis run")
-    names = [name for unit in ["top"] + UNIT_ORDER for name in (unit, f"{unit}-high")]
+    names = [name for unit in ["top"] + UNIT_ORDER + ["hsr"] + HSR_UNIT_ORDER
+             for name in (unit, f"{unit}-high")]
     order = {name: index for index, name in enumerate(names)}
     runs.sort(key=lambda run: order.get(run["name"], len(order)))
 
@@ -286,7 +326,8 @@ def write(summary, root):
              "targets named in each table (the tools are described in ``tools/``). The",
              "libraries are the ASAP7 slow-corner (SS) RVT cells and the fakeram macros,",
              "at a core clock of 1,739 ps (575 MHz) and GMII clocks of 8,000 ps.",
-             "Each run reads the committed sources of the commit in its row.",
+             "Each run names the commit of its sources, marked where rtl/ had local",
+             "changes at the start of the run.",
              "Slack is in ps and area in square micrometres.", "",
              "A run passes only when no endpoint has negative slack at the slow corner",
              "with the clocks at these periods, and no clock was relaxed by synthesis.",
@@ -353,32 +394,9 @@ def write(summary, root):
                    ["Target", "Sources", "Cells", "Registers", "Area", "CPU s", "Wall s",
                     "Peak MB"], rows)
 
-    top = next((run for run in runs if run["name"] == "top"), None)
-    if top is not None:
-        rows = []
-        names = [name for name in top["modules"] if name != "design hierarchy"]
-        plain = {name: re.sub(r"__[0-9a-f]+(\$\d+)?$", "", name) for name in names}
-        seen = {}
-        for name in sorted(names, key=lambda name: (plain[name] == "tbr_prp", plain[name])):
-            module = top["modules"][name]
-            label = f"``{plain[name]}``"
-            if list(plain.values()).count(plain[name]) > 1:
-                seen[plain[name]] = seen.get(plain[name], 0) + 1
-                label += f" (copy {seen[plain[name]]})"
-            if plain[name] == "tbr_prp":
-                label += " (top level only)"
-            macros = ", ".join(f"``{cell}`` x {count}" for cell, count in
-                               sorted(module["types"].items()) if MACRO_RE.match(cell))
-            rows.append([label, module["cells"], f"{module['area']:.1f}", macros or "none"])
-        rows.append(["whole design", top["whole"]["cells"], f"{top['whole']['area']:.1f}",
-                     ", ".join(f"``{cell}`` x {count}" for cell, count in
-                               sorted(top["macros"].items())) or "none"])
-        lines += table(f"Within the whole top (``{top['runtime']['target']}``), each unit is"
-                       " kept as a module; its row counts its own cells, macros included.",
-                       ["Module", "Cells", "Area", "Macros"], rows)
-    else:
-        lines += ["The whole top has not been synthesized (``make synth``), so there is",
-                  "no area by unit within it.", ""]
+    for folder, top_module, target in WHOLE_RUNS:
+        lines += module_table(next((run for run in runs if run["name"] == folder), None),
+                              top_module, target)
 
     lines += ["3. Macros and memories", "======================", ""]
     rows = []
