@@ -18,7 +18,7 @@ create_clock -name clk_core -period $core_period [get_ports i_clk]
 set all_clocks {clk_core}
 set gmii_data_ports {}
 set clock_ports {i_clk}
-set reset_ports [get_ports -quiet {i_rst_n i_rx_rst_n i_gmii_tx_rst_n_*}]
+set reset_ports [get_ports -quiet {i_rst_n i_rx_rst_n i_tx_rst_n i_gmii_tx_rst_n_*}]
 
 # receive port: one GMII receive clock
 if {[llength [get_ports -quiet i_rx_clk]] > 0} {
@@ -44,6 +44,18 @@ foreach lan {a b} {
     set_output_delay -clock clk_tx_$lan -max 2500 $tx_out
     set_output_delay -clock clk_tx_$lan -min -500 $tx_out
   }
+}
+
+# transmit port: one GMII transmit clock
+if {[llength [get_ports -quiet i_tx_clk]] > 0} {
+  create_clock -name clk_tx -period $gmii_period [get_ports i_tx_clk]
+  lappend all_clocks clk_tx
+  lappend clock_ports i_tx_clk
+  set tx_out [get_ports {o_txd* o_tx_en o_tx_er}]
+  lappend gmii_data_ports {*}$tx_out
+  # transmitter setup 2.5 ns and hold 0.5 ns at the pins (IEEE 802.3, 35.5.2.3)
+  set_output_delay -clock clk_tx -max 2500 $tx_out
+  set_output_delay -clock clk_tx -min -500 $tx_out
 }
 
 # -----------------------------------------------------------------------------
