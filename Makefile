@@ -8,6 +8,7 @@ include tools/tools.mk
 
 BUILD     ?= build
 RTL_F     := rtl/tbr_prp.f
+HSR_F     := rtl/tbr_hsr.f
 MACRO_F   := rtl/macros/macros_sim.f
 ONLY      ?=
 JOBS      ?=
@@ -31,9 +32,11 @@ lint-regmap:
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module tbr_prp $(wildcard rtl/lint/*.vlt) -f $(MACRO_F) -f $(RTL_F)
+	verilator --lint-only -Wall --top-module tbr_hsr $(wildcard rtl/lint/*.vlt) -f $(MACRO_F) -f $(HSR_F)
 
 lint-slang:
 	slang --top tbr_prp -f $(MACRO_F) -f $(RTL_F)
+	slang --top tbr_hsr -f $(MACRO_F) -f $(HSR_F)
 
 # -----------------------------------------------------------------------------
 # Simulation tests
@@ -58,6 +61,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(call elab_cmd,tbr_prp,$(shell cat $(MACRO_F)),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	tail -n 5 $(BUILD)/elab/elab.log
+	$(call elab_cmd,tbr_hsr,$(shell cat $(MACRO_F)),$(HSR_F)) > $(BUILD)/elab/elab_hsr.log 2>&1 || (cat $(BUILD)/elab/elab_hsr.log; exit 1)
+	tail -n 5 $(BUILD)/elab/elab_hsr.log
 
 # -----------------------------------------------------------------------------
 # Proofs and protocol models

@@ -2,7 +2,7 @@
 # =============================================================================
 # draw.py : draw one-line RTL faults of a unit into the mutant table
 # =============================================================================
-"""Draws a unit's share of the 30 mutants and appends them to mutants.tsv.
+"""Draws a unit's share of the 30 mutants of its block and appends them to mutants.tsv.
 
 Lines are drawn once with shuf on a fixed random source. Each drawn line gets
 the first operator of the fixed list that applies to it. Half of a unit's
@@ -26,11 +26,15 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 SEED = 1729
 
-# Share of the 30 mutants, in proportion to the planned lines of each unit
+# Share of the 30 mutants of tbr_prp, in proportion to the planned lines of each unit
 # (tx 1,800, gsub 1,300, regs 1,200, dd 900, gpub 900, classify 600,
 # gmii_rx 600, clk 400), at least two each.
 SHARE = {"tx": 7, "gsub": 5, "regs": 5, "dd": 4, "gpub": 3,
-         "classify": 2, "gmii_rx": 2, "clk": 2}
+         "classify": 2, "gmii_rx": 2, "clk": 2,
+         # tbr_hsr: 30 more rows over its new units (dd 1,200, host 1,200,
+         # tx 800, fwd 800, regs 700, parse 200 planned lines)
+         "hsr_dd": 7, "hsr_host": 7, "hsr_tx": 5, "hsr_fwd": 5, "hsr_regs": 4,
+         "hsr_parse": 2}
 
 # Fixed operator list: (name, pattern, replacement), tried in this order.
 OPERATORS = [
