@@ -341,12 +341,16 @@ user bits for express, stamp request and stamp tag, and are stored whole in
 an express (4 KiB) or a normal (12 KiB) buffer shared by both ports. A frame
 takes the next value of one 16-bit sequence counter when it is stored, so both
 ports send it with the same sequence. The stream is held off while the buffer
-has no room for a maximum frame, and while 32 or more stored frames have not
-yet left on every up port, which keeps the two copies of a local frame, and
-express frames that overtake normal ones, within half of a receiver's
-64-frame window of each other. A frame over 1,518 or under 14 bytes is
-dropped and counted. The user bits, the rules and their outcome are in
-``doc/hsr/host_tx.rst``.
+has no room for a maximum frame, and while the oldest stored frame that has
+not yet left on every up port is 32 or more sequence numbers behind the next
+sequence number to be given. The distance is counted modulo 65,536 and holds
+across the wrap of the counter. A port that is down counts every frame as
+left, and with both ports down the rule never holds the host off. It keeps
+the two copies of a local frame, and express frames that overtake normal
+ones, within half of a receiver's 64-frame window of each other, and it also
+keeps the frames not yet sent to 32 or fewer. A frame over 1,518 or under 14
+bytes is dropped and counted. The user bits, the rules and their outcome are
+in ``doc/hsr/host_tx.rst``.
 
 Receive
 -------

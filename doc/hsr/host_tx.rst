@@ -132,12 +132,11 @@ admitted when both of these hold in that cycle:
 * the buffer chosen by ``express`` has at least 380 free words, the room for a
   frame of 1,518 bytes (a fill of at most 644 words in the express buffer and
   at most 2,692 in the normal buffer);
-* ``o_unsent`` is below 32 (HOST_UNSENT_MAX).
+* the sequence distance (section on the sequence distance) is below 32
+  (HOST_UNSENT_MAX).
 
-Otherwise the check is repeated in the next cycle. The second rule keeps the
-two copies of a local frame, and express frames that overtake normal ones,
-within half of a receiver's 64-frame window of each other. It holds the host
-off whichever buffer the frame goes to.
+Otherwise the check is repeated in the next cycle. The second rule holds the
+host off whichever buffer the frame goes to.
 
 The buffer is written in every second cycle (section on buffer slots), so an
 admitted frame is taken at one beat per two cycles at most. ``tready`` is high
@@ -146,8 +145,53 @@ after the admission up to and including the cycle of the last beat, and low in
 all other cycles. It is low in the
 cycle after the last beat, in which the last word is written and the frame is
 stored or dropped, and the intake is idle again from the cycle after that.
-The buffer space of a stored frame and its count in ``o_unsent`` are seen by
-the check from that cycle on.
+The buffer space of a stored frame and its sequence number are seen by the
+check from that cycle on.
+
+Sequence distance
+~~~~~~~~~~~~~~~~~
+
+The sequence distance D is the number of sequence numbers from the oldest
+held frame to the sequence counter, taken modulo 65,536:
+
+    D = (S − O) mod 65,536
+
+S is the counter's value, which is the sequence number that the next stored
+frame takes. O is the sequence number of the oldest held frame in either
+buffer, a held frame being one that is stored and not yet freed. D is zero
+while both buffers are empty. A frame is freed once every port that was up
+when it was stored has sent it or gone down, so the oldest held frame is the
+oldest frame not yet sent on every up port.
+
+A stored frame enters D in the cycle after its store, when the counter has
+moved on. A freed frame leaves D in the same cycle as it leaves ``o_unsent``
+and the fill (section on freeing and status).
+
+The rule has the outcomes below.
+
+* A frame is admitted only while D is 31 or less, and the frame is stored
+  before the next admission, so D never passes 32. Any two held frames are
+  therefore at most 31 sequence numbers apart. A port never sends a frame 32
+  or more sequence numbers behind a frame that the other port has already
+  sent, or behind an express frame that overtook it on the same port, which
+  keeps every such pair within half of a receiver's 64-frame window.
+* A port that is down counts every frame as sent, so D covers only the frames
+  that an up port still needs. A port that stops sending while it is up holds
+  the host off after 31 further frames. While both ports are down, every
+  frame is freed after its store, so D falls to zero and the rule never holds
+  the host off.
+* D is taken modulo 65,536, so the wrap of the counter from 65,535 to 0 leaves
+  it unchanged. With O = 65,530 and S = 4, D is 10.
+* Every held frame has its own sequence number from O to S − 1, so
+  ``o_unsent`` is never above D. The rule therefore also keeps ``o_unsent`` at
+  32 or less.
+
+Each buffer registers the low six bits of the sequence number of its oldest
+held frame, or of the counter while it is empty, with the latency of the
+fill. The check subtracts each of them from the low six bits of the counter
+and compares the differences with 32. Because D never passes 32, six bits
+hold it exactly, and the 16-bit subtraction stays out of the path to
+``tready``.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~
@@ -254,8 +298,9 @@ with several frames waiting releases them in successive cycles.
 
 ``o_exp_fill`` and ``o_nrm_fill`` give the words held by stored frames that
 are not yet freed. ``o_unsent`` gives the number of such frames in both
-buffers, at most 32. ``tx_stored`` is high for one cycle in the cycle in
-which a frame is stored.
+buffers. It is never above the sequence distance, so it is at most 32. The
+distance itself is not an output. ``tx_stored`` is high for one cycle in the
+cycle in which a frame is stored.
 
 Port down and up
 ~~~~~~~~~~~~~~~~
@@ -287,6 +332,7 @@ Assertions
 Concurrent assertions in the RTL check the AXI4-Stream hold rule on the
 intake, that a beat is taken only in a cycle before a write slot, that the
 intake writes only inside the room it reserved, that no descriptor FIFO
-overflows, that ``o_unsent`` never passes 32, that each stream's valid and
-word stay stable until ready, and that a port never reads a frame that is not
-stored.
+overflows, that ``o_unsent`` never passes 32, that the sequence distance of
+each buffer never passes 32 and that one of them is at least ``o_unsent``,
+that each stream's valid and word stay stable until ready, and that a port
+never reads a frame that is not stored.

@@ -334,7 +334,9 @@ lists them.
        transmit FIFO
 
 A frame cut by the port going down ends without TX_ER and is not counted as
-stomped.
+stomped. A flag change that reaches the core while the port is down raises no
+event and pushes no stamp. A transmit reset therefore raises no event of its
+own (section 7).
 
 Port state
 ==========
@@ -344,6 +346,7 @@ Port state
 * ``i_enable`` is high;
 * the transmit clock is alive: the core has seen a change of the
   transmitter's divided clock within the last 576 core cycles (1.0 µs);
+* ``i_tx_rst_n`` is high, as seen through a synchronizer of three stages;
 * the transmit FIFO is not in a flush, which covers a transmit reset and the
   handshake after it.
 
@@ -355,10 +358,21 @@ wire in the cycle after it sees it, without FCS and without TX_ER. While the
 port is down nothing is chosen, no ``o_*_ready`` is high and the frame-queued
 level is low. ``tbr_hsr_host`` then counts its frames as sent on this port,
 and ``tbr_hsr_fwd`` flushes its buffer. The port comes up again in the cycle
-after all three conditions hold. A stopped transmit clock takes the port down
+after all four conditions hold. A stopped transmit clock takes the port down
 577 core cycles after the last change reached the core, without a handshake
 with the stopped side; the waiting flush ends the burst after at most three
 cycles once the clock restarts.
+
+The transmitter's flags return to zero in the first cycle of its reset, so a
+flag that was set changes in the core although no SFD was launched and no
+frame ended with TX_ER. The transmit reset reaches the core through one
+synchronizer stage more than the flags, and the port goes down in the cycle
+after. The return of the flags to zero, launched one transmit cycle after
+``i_tx_rst_n`` falls, then finds the port down and is ignored. The flag of an
+SFD launched in the last transmit cycle before the reset still arrives while
+the port is up and is counted. Both orders hold with one cycle of
+synchronizer uncertainty on either signal as long as a transmit cycle lasts
+at least three core cycles (8 ns against 1.74 ns).
 
 Resets
 ======
@@ -381,9 +395,11 @@ a single cycle of its own clock.
    * - transmit
      - The transmitter returns to idle in the first cycle of the reset, so the
        frame on the wire is cut without TX_ER, and raises the flush of its
-       FIFO. The core sees the flush and takes the port down, with the outcome
-       of section 7. The port comes up again when the reset and the flush
-       handshake have ended, about 40 ns after the end of the reset.
+       FIFO. The core sees the reset through its synchronizer and takes the
+       port down, with the outcome of section 7. A frame that was cut counts
+       as sent once if its SFD was launched. The port comes up again when the
+       reset and the flush handshake have ended, about 40 ns after the end of
+       the reset.
 
 Latency
 =======
@@ -403,7 +419,8 @@ Concurrent assertions check that every next-frame request is served in the
 cycle after it passes the synchronizer, that no express frame is chosen ahead
 of a waiting forwarded frame while ``ahead`` is set, that a normal frame
 passes a waiting forwarded frame only on its turn, that a chosen local frame
-starts at a sof word, that no source is read while the port is down, that the
+starts at a sof word, that the port is down from the cycle after the transmit
+reset is seen, that no source is read while the port is down, that the
 head buffers never overflow or are read empty, that the first word of every
 frame and no other carries sof, that a local frame is 14 bytes or more and its
 stream ends where its length says, that a forwarded frame is abandoned only

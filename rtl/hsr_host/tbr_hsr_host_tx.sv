@@ -5,7 +5,14 @@
 module tbr_hsr_host_tx
   import tbr_pkg::*;
   import tbr_hsr_pkg::*;
-(
+#(
+    parameter int unsigned EXP_WORDS   = HOST_EXP_WORDS,
+    parameter int unsigned NRM_WORDS   = HOST_NRM_WORDS,
+    parameter int unsigned BYTES_MIN   = HSR_HOST_MIN,
+    parameter int unsigned BYTES_MAX   = HSR_HOST_MAX,
+    parameter int unsigned UNSENT_MAX  = HOST_UNSENT_MAX,
+    parameter int unsigned MACRO_WORDS = 2048
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -43,6 +50,9 @@ module tbr_hsr_host_tx
 
   localparam int unsigned SLOT_W = 2;
 
+  // the distance never passes UNSENT_MAX, so these low bits hold it
+  localparam int unsigned DIST_W = $clog2(UNSENT_MAX) + 1;
+
   logic            [       SLOT_W-1:0] slot_r;
   logic                                write_slot;
 
@@ -60,7 +70,12 @@ module tbr_hsr_host_tx
   logic                                exp_free;
   logic                                nrm_free;
   logic            [HOST_UNSENT_W-1:0] unsent_r;
-  logic                                unsent_full;
+  logic            [       DIST_W-1:0] next_seq;
+  logic            [       DIST_W-1:0] exp_oldest_seq;
+  logic            [       DIST_W-1:0] nrm_oldest_seq;
+  logic            [       DIST_W-1:0] exp_distance;
+  logic            [       DIST_W-1:0] nrm_distance;
+  logic                                distance_full;
 
   // ===========================================================================
   // Buffer slots
@@ -81,7 +96,10 @@ module tbr_hsr_host_tx
   // Intake
   // ===========================================================================
 
-  tbr_hsr_host_tx_intake u_intake (
+  tbr_hsr_host_tx_intake #(
+      .BYTES_MIN(BYTES_MIN),
+      .BYTES_MAX(BYTES_MAX)
+  ) u_intake (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_write_slot (write_slot),
@@ -93,7 +111,7 @@ module tbr_hsr_host_tx
       .i_axis_tuser (i_axis_tuser),
       .i_exp_room   (exp_room),
       .i_nrm_room   (nrm_room),
-      .i_unsent_full(unsent_full),
+      .i_hold_off   (distance_full),
       .o_exp_start  (exp_start),
       .o_nrm_start  (nrm_start),
       .o_express    (express),
@@ -109,9 +127,13 @@ module tbr_hsr_host_tx
   // ===========================================================================
 
   tbr_hsr_host_tx_buffer #(
-      .WORDS (HOST_EXP_WORDS),
-      .FILL_W(HOST_EXP_FILL_W),
-      .SLOT_W(SLOT_W)
+      .WORDS      (EXP_WORDS),
+      .FILL_W     (HOST_EXP_FILL_W),
+      .SLOT_W     (SLOT_W),
+      .DIST_W     (DIST_W),
+      .BYTES_MAX  (BYTES_MAX),
+      .UNSENT_MAX (UNSENT_MAX),
+      .MACRO_WORDS(MACRO_WORDS)
   ) u_exp (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -129,13 +151,19 @@ module tbr_hsr_host_tx
       .o_desc  (o_exp_desc),
       .i_ready (i_exp_ready),
       .o_fill  (o_exp_fill),
-      .o_free  (exp_free)
+      .o_free  (exp_free),
+      .i_seq   (next_seq),
+      .o_oldest(exp_oldest_seq)
   );
 
   tbr_hsr_host_tx_buffer #(
-      .WORDS (HOST_NRM_WORDS),
-      .FILL_W(HOST_NRM_FILL_W),
-      .SLOT_W(SLOT_W)
+      .WORDS      (NRM_WORDS),
+      .FILL_W     (HOST_NRM_FILL_W),
+      .SLOT_W     (SLOT_W),
+      .DIST_W     (DIST_W),
+      .BYTES_MAX  (BYTES_MAX),
+      .UNSENT_MAX (UNSENT_MAX),
+      .MACRO_WORDS(MACRO_WORDS)
   ) u_nrm (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -153,8 +181,23 @@ module tbr_hsr_host_tx
       .o_desc  (o_nrm_desc),
       .i_ready (i_nrm_ready),
       .o_fill  (o_nrm_fill),
-      .o_free  (nrm_free)
+      .o_free  (nrm_free),
+      .i_seq   (next_seq),
+      .o_oldest(nrm_oldest_seq)
   );
+
+  // ===========================================================================
+  // Sequence distance
+  // ===========================================================================
+
+  // The host is held off while the oldest frame that an up port still needs
+  // is UNSENT_MAX or more sequence numbers behind the counter. Each
+  // buffer gives its own oldest frame, and the larger distance counts.
+  assign next_seq = desc.seq[DIST_W-1:0];
+  assign exp_distance = next_seq - exp_oldest_seq;
+  assign nrm_distance = next_seq - nrm_oldest_seq;
+  assign distance_full = (exp_distance >= DIST_W'(UNSENT_MAX)) ||
+                         (nrm_distance >= DIST_W'(UNSENT_MAX));
 
   // ===========================================================================
   // Unsent frames and events
@@ -169,7 +212,6 @@ module tbr_hsr_host_tx
     end
   end
 
-  assign unsent_full          = (unsent_r >= HOST_UNSENT_W'(HOST_UNSENT_MAX));
   assign o_unsent             = unsent_r;
   assign o_count.tx_stored    = store;
   assign o_count.tx_drop_size = drop;
@@ -180,8 +222,17 @@ module tbr_hsr_host_tx
 
 `ifndef SYNTHESIS
   a_unsent_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unsent_r <= HOST_UNSENT_W'(UNSENT_MAX));
+
+  a_distance_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    unsent_r <= HOST_UNSENT_W'(HOST_UNSENT_MAX));
+    (exp_distance <= DIST_W'(UNSENT_MAX)) && (nrm_distance <= DIST_W'(UNSENT_MAX)));
+
+  // every unsent frame lies between the oldest one and the counter, so the
+  // distance rule also bounds the unsent frames
+  a_unsent_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (HOST_UNSENT_W'(exp_distance) >= unsent_r) || (HOST_UNSENT_W'(nrm_distance) >= unsent_r));
 
   // frames held in the buffers are the unsent frames
   a_unsent_free :

@@ -6,9 +6,13 @@ module tbr_hsr_host_tx_buffer
   import tbr_pkg::*;
   import tbr_hsr_pkg::*;
 #(
-    parameter int unsigned WORDS  = HOST_NRM_WORDS,
-    parameter int unsigned FILL_W = HOST_NRM_FILL_W,
-    parameter int unsigned SLOT_W = 2
+    parameter int unsigned WORDS       = HOST_NRM_WORDS,
+    parameter int unsigned FILL_W      = HOST_NRM_FILL_W,
+    parameter int unsigned SLOT_W      = 2,
+    parameter int unsigned DIST_W      = 6,
+    parameter int unsigned BYTES_MAX   = HSR_HOST_MAX,
+    parameter int unsigned UNSENT_MAX  = HOST_UNSENT_MAX,
+    parameter int unsigned MACRO_WORDS = 2048
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -32,7 +36,11 @@ module tbr_hsr_host_tx_buffer
 
     // status
     output logic [FILL_W-1:0] o_fill,
-    output logic              o_free
+    output logic              o_free,
+
+    // low bits of the sequence counter and of the oldest held frame
+    input  logic [DIST_W-1:0] i_seq,
+    output logic [DIST_W-1:0] o_oldest
 );
 
   // ===========================================================================
@@ -40,13 +48,12 @@ module tbr_hsr_host_tx_buffer
   // ===========================================================================
 
   // RAM depth rounded up to whole 2,048-word macros
-  localparam int unsigned MACRO_WORDS = 2048;
   localparam int unsigned RAM_DEPTH = ((WORDS + MACRO_WORDS - 1) / MACRO_WORDS) * MACRO_WORDS;
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
 
-  localparam int unsigned FRAME_WORDS_MAX = (HSR_HOST_MAX + 3) / 4;
+  localparam int unsigned FRAME_WORDS_MAX = (BYTES_MAX + 3) / 4;
   localparam int unsigned FRAME_WORDS_W = $clog2(FRAME_WORDS_MAX + 1);
-  localparam int unsigned DESC_N = HOST_UNSENT_MAX;
+  localparam int unsigned DESC_N = UNSENT_MAX;
   localparam int unsigned DESC_W = $clog2(DESC_N);
   localparam int unsigned IDX_W = DESC_W + 1;
 
@@ -71,6 +78,8 @@ module tbr_hsr_host_tx_buffer
   logic                                            free;
   logic                                            free_r;
   logic            [FRAME_WORDS_W-1:0]             free_words_r;
+  logic                                            held;
+  logic            [       DIST_W-1:0]             oldest_seq_r;
 
   // readers
   logic            [       PORT_N-1:0]             port_slot;
@@ -157,6 +166,23 @@ module tbr_hsr_host_tx_buffer
   assign o_free = free_r;
 
   // ===========================================================================
+  // Oldest held frame
+  // ===========================================================================
+
+  // An empty buffer takes the counter, the sequence of the next frame it can
+  // hold, so its distance is zero. The register follows the head with the
+  // same latency as the fill.
+  assign held   = (head_idx_r != stored_idx_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) oldest_seq_r <= '0;
+    else if (held) oldest_seq_r <= desc_r[head_idx_r[DESC_W-1:0]].seq[DIST_W-1:0];
+    else oldest_seq_r <= i_seq;
+  end
+
+  assign o_oldest = oldest_seq_r;
+
+  // ===========================================================================
   // Port readers
   // ===========================================================================
 
@@ -166,9 +192,10 @@ module tbr_hsr_host_tx_buffer
     assign o_desc[port]       = desc_r[done_idx[port][DESC_W-1:0]];
 
     tbr_hsr_host_tx_reader #(
-        .WORDS (WORDS),
-        .ADDR_W(ADDR_W),
-        .IDX_W (IDX_W)
+        .WORDS    (WORDS),
+        .ADDR_W   (ADDR_W),
+        .IDX_W    (IDX_W),
+        .BYTES_MAX(BYTES_MAX)
     ) u_reader (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),

@@ -5,7 +5,10 @@
 module tbr_hsr_host_tx_intake
   import tbr_pkg::*;
   import tbr_hsr_pkg::*;
-(
+#(
+    parameter int unsigned BYTES_MIN = HSR_HOST_MIN,
+    parameter int unsigned BYTES_MAX = HSR_HOST_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_write_slot,
@@ -21,7 +24,7 @@ module tbr_hsr_host_tx_intake
     // admission
     input logic i_exp_room,
     input logic i_nrm_room,
-    input logic i_unsent_full,
+    input logic i_hold_off,
 
     // buffer writes and stores
     output logic                   o_exp_start,
@@ -44,7 +47,7 @@ module tbr_hsr_host_tx_intake
     INTAKE_END
   } intake_e;
 
-  localparam int unsigned FRAME_WORDS_MAX = (HSR_HOST_MAX + 3) / 4;
+  localparam int unsigned FRAME_WORDS_MAX = (BYTES_MAX + 3) / 4;
   localparam int unsigned BEAT_W = $clog2(FRAME_WORDS_MAX);
 
   intake_e                      state_r;
@@ -73,7 +76,7 @@ module tbr_hsr_host_tx_intake
 
   assign user          = hsr_tx_user_t'(i_axis_tuser);
   assign room          = user.express ? i_exp_room : i_nrm_room;
-  assign admit         = (state_r == INTAKE_IDLE) && i_axis_tvalid && room && !i_unsent_full;
+  assign admit         = (state_r == INTAKE_IDLE) && i_axis_tvalid && room && !i_hold_off;
   assign beat          = i_axis_tvalid && tready_r;
   assign last_beat     = beat && i_axis_tlast;
   assign o_axis_tready = tready_r;
@@ -94,8 +97,8 @@ module tbr_hsr_host_tx_intake
 
   // beats_r stops at the last word that fits, so the sum cannot wrap
   assign total = {beats_r, 2'b00} + LEN_W'(last_bytes);
-  assign size_bad = over_r || (last_bytes == 3'd0) || (total < LEN_W'(HSR_HOST_MIN)) ||
-                    (total > LEN_W'(HSR_HOST_MAX));
+  assign size_bad = over_r || (last_bytes == 3'd0) || (total < LEN_W'(BYTES_MIN)) ||
+                    (total > LEN_W'(BYTES_MAX));
 
   // ===========================================================================
   // Frame control
@@ -207,7 +210,7 @@ module tbr_hsr_host_tx_intake
   // a stored frame is in range
   a_store_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_store |-> length_r >= LEN_W'(HSR_HOST_MIN) && length_r <= LEN_W'(HSR_HOST_MAX));
+    o_store |-> length_r >= LEN_W'(BYTES_MIN) && length_r <= LEN_W'(BYTES_MAX));
 `endif
 
 endmodule

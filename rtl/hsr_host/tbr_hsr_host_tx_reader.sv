@@ -6,9 +6,10 @@ module tbr_hsr_host_tx_reader
   import tbr_pkg::*;
   import tbr_hsr_pkg::*;
 #(
-    parameter int unsigned WORDS  = HOST_NRM_WORDS,
-    parameter int unsigned ADDR_W = 12,
-    parameter int unsigned IDX_W  = 6
+    parameter int unsigned WORDS     = HOST_NRM_WORDS,
+    parameter int unsigned ADDR_W    = 12,
+    parameter int unsigned IDX_W     = 6,
+    parameter int unsigned BYTES_MAX = HSR_HOST_MAX
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,7 +40,7 @@ module tbr_hsr_host_tx_reader
   // Declarations
   // ===========================================================================
 
-  localparam int unsigned FRAME_WORDS_MAX = (HSR_HOST_MAX + 3) / 4;
+  localparam int unsigned FRAME_WORDS_MAX = (BYTES_MAX + 3) / 4;
   localparam int unsigned LEFT_W = $clog2(FRAME_WORDS_MAX + 1);
   localparam int unsigned OUT_N = 2;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_N + 1);

@@ -64,6 +64,8 @@ module tbr_hsr_tx
 
   localparam int unsigned ALIVE_W = $clog2(ALIVE_CYCLES + 1);
   localparam logic LAN_ID = (PORT == PORT_B);
+  localparam int unsigned FLAG_STAGES = 2;
+  localparam int unsigned TX_RST_STAGES = FLAG_STAGES + 1;
 
   // flags from the transmit side
   logic                           req_toggle;
@@ -75,6 +77,7 @@ module tbr_hsr_tx
   logic            [         3:0] flag_edge;
   logic            [ ALIVE_W-1:0] alive_cnt_r;
   logic                           clk_alive;
+  logic                           tx_rst_sync_n;
 
   // port state
   logic                           up_r;
@@ -152,7 +155,8 @@ module tbr_hsr_tx
   // ===========================================================================
 
   tbr_sync #(
-      .WIDTH(4)
+      .WIDTH (4),
+      .STAGES(FLAG_STAGES)
   ) u_flag_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -181,13 +185,26 @@ module tbr_hsr_tx
     end
   end
 
-  assign clk_alive  = (alive_cnt_r != ALIVE_W'(ALIVE_CYCLES));
+  assign clk_alive = (alive_cnt_r != ALIVE_W'(ALIVE_CYCLES));
+
+  // The transmit reset takes the port down through one stage more than the
+  // flags, so an SFD launched just before the reset still counts, and the
+  // flags' return to zero one transmit cycle later finds the port down.
+  tbr_sync #(
+      .WIDTH (1),
+      .STAGES(TX_RST_STAGES)
+  ) u_tx_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_tx_rst_n),
+      .o_sync (tx_rst_sync_n)
+  );
 
   // ===========================================================================
   // Port state
   // ===========================================================================
 
-  assign cause_down = !i_enable || !clk_alive || fifo_wr_flush || fifo_rst_r;
+  assign cause_down = !i_enable || !clk_alive || !tx_rst_sync_n || fifo_wr_flush || fifo_rst_r;
   assign going_down = up_r && cause_down;
   assign flush      = !up_r || going_down;
 
@@ -539,10 +556,74 @@ module tbr_hsr_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (choose && (pick == SRC_NRM)) |-> nrm_head_word.sof);
 
+  // the port is down from the cycle after the transmit reset is seen
+  a_down_in_tx_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tx_rst_sync_n |=> !up_r);
+
   // nothing is read while the port is down
   a_no_read_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !up_r |-> !(o_fwd_ready || o_exp_ready || o_nrm_ready));
+
+  // ---------------------------------------------------------------------------
+  // Frames chosen ahead of waiting frames (proof hsr_tx_choice)
+  // ---------------------------------------------------------------------------
+
+  // Counted for the forwarded frame that waits since the level last rose, the
+  // last forward choice or the port going down, and for the express frame
+  // that waits; last_choice_r is the last of the forward and normal choices.
+  logic [1:0] exp_ahead_r;
+  logic [1:0] nrm_ahead_r;
+  logic [1:0] exp_passed_r;
+  src_e       last_choice_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      exp_ahead_r   <= '0;
+      nrm_ahead_r   <= '0;
+      exp_passed_r  <= '0;
+      last_choice_r <= SRC_NONE;
+    end else begin
+      if (!fwd_wait || (choose && (pick == SRC_FWD))) begin
+        exp_ahead_r <= '0;
+        nrm_ahead_r <= '0;
+      end else if (choose && (pick == SRC_EXP)) begin
+        exp_ahead_r <= exp_ahead_r + 1'b1;
+      end else if (choose && (pick == SRC_NRM)) begin
+        nrm_ahead_r <= nrm_ahead_r + 1'b1;
+      end
+      if (!exp_wait || (choose && (pick == SRC_EXP))) exp_passed_r <= '0;
+      else if (choose) exp_passed_r <= exp_passed_r + 1'b1;
+      if (choose && ((pick == SRC_FWD) || (pick == SRC_NRM))) last_choice_r <= pick;
+    end
+  end
+
+  // a waiting forwarded frame lets one express and one normal frame go first
+  a_fwd_wait_express :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (choose && (pick == SRC_EXP) && fwd_wait) |-> (exp_ahead_r == '0));
+
+  a_fwd_wait_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (choose && (pick == SRC_NRM) && fwd_wait) |-> (nrm_ahead_r == '0));
+
+  a_fwd_wait_chosen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (choose && fwd_wait) |-> (pick != SRC_NONE));
+
+  // forwarded and normal frames take turns while both wait
+  a_turn_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (choose && (pick == SRC_FWD) && nrm_wait && !exp_wait) |-> (last_choice_r == SRC_NRM));
+
+  a_turn_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (choose && (pick == SRC_NRM) && fwd_wait) |-> (last_choice_r != SRC_NRM));
+
+  // a waiting express frame lets at most one forwarded frame go first
+  a_exp_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (choose && exp_wait && (pick != SRC_EXP)) |-> ((pick == SRC_FWD) && (exp_passed_r == '0)));
 `endif
 
 endmodule

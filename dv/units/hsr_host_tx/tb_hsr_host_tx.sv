@@ -48,6 +48,7 @@ module tb_hsr_host_tx;
     int                 refs;
     longint             store_cycle;
     longint             release_cycle;
+    longint             gone_cycle;
     bit                 idle_store    [PORT_COUNT];
   endclass
 
@@ -139,23 +140,29 @@ module tb_hsr_host_tx;
   int                 errors;
   int                 checks;
   longint             cycle;
-  int                 ready_pct          [ PORT_COUNT];
+  int                 ready_pct         [ PORT_COUNT];
+  int                 nrm_ready_pct     [ PORT_COUNT];
+  bit                 express_first     [ PORT_COUNT];
   bit                 offer_first;
 
   // model
-  frame_t             expected           [CLASS_COUNT] [PORT_COUNT] [$];
-  int                 received           [CLASS_COUNT] [PORT_COUNT];
-  longint             last_word_cycle    [CLASS_COUNT] [PORT_COUNT];
-  longint             last_ready_low     [CLASS_COUNT] [PORT_COUNT];
+  frame_t             expected          [CLASS_COUNT] [PORT_COUNT] [$];
+  int                 received          [CLASS_COUNT] [PORT_COUNT];
+  longint             last_word_cycle   [CLASS_COUNT] [PORT_COUNT];
+  longint             last_ready_low    [CLASS_COUNT] [PORT_COUNT];
   int                 seq_model;
   int                 held_frames;
-  int                 held_words         [CLASS_COUNT];
-  frame_t             buffer_order       [CLASS_COUNT] [         $];
-  int                 unsent_delta       [longint];
-  int                 fill_delta         [CLASS_COUNT] [longint];
+  int                 held_words        [CLASS_COUNT];
+  frame_t             buffer_order      [CLASS_COUNT] [         $];
+  frame_t             distance_order    [CLASS_COUNT] [         $];
+  int                 distance_model;
+  int                 newest_sent       [ PORT_COUNT];
+  bit                 sent_any          [ PORT_COUNT];
+  int                 unsent_delta      [longint];
+  int                 fill_delta        [CLASS_COUNT] [longint];
   int                 unsent_model;
-  int                 fill_model         [CLASS_COUNT];
-  byte unsigned       beat_bytes         [          $];
+  int                 fill_model        [CLASS_COUNT];
+  byte unsigned       beat_bytes        [          $];
   int                 beat_count;
   bit                 beat_keep_bad;
   bit                 first_express;
@@ -173,9 +180,12 @@ module tb_hsr_host_tx;
   int                 stored_total;
   int                 dropped_total;
   int                 delivered_total;
-  int                 held_unsent_cycles;
+  int                 held_seq_cycles;
+  int                 held_few_unsent;
   int                 held_room_cycles;
   int                 unsent_peak;
+  int                 distance_peak;
+  int                 copy_skew_peak;
   int                 store_to_sof_peak;
   int                 word_gap_peak;
   int                 beat_gap_peak;
@@ -195,6 +205,13 @@ module tb_hsr_host_tx;
     return (length + 3) / 4;
   endfunction
 
+  // sequence numbers from a to b, across the 16-bit wrap, in -32768..32767
+  function automatic int seq_diff(int a, int b);
+    int diff;
+    diff = (b - a) & 16'hFFFF;
+    return (diff >= 32768) ? diff - 65536 : diff;
+  endfunction
+
   // ===========================================================================
   // Model
   // ===========================================================================
@@ -207,12 +224,15 @@ module tb_hsr_host_tx;
       end
       held_words[c] = 0;
       buffer_order[c].delete();
+      distance_order[c].delete();
       fill_delta[c].delete();
       fill_model[c] = 0;
     end
     unsent_delta.delete();
     unsent_model = 0;
     seq_model    = 0;
+    distance_model = 0;
+    sent_any = '{0, 0};
     held_frames = 0;
     beat_bytes.delete();
     beat_count    = 0;
@@ -316,11 +336,32 @@ module tb_hsr_host_tx;
 
     received[c][q]++;
     if (last) begin
+      copy_skew(q, frame.seq);
       void'(expected[c][q].pop_front());
       received[c][q] = 0;
       release_frame(frame);
       delivered_total++;
     end
+  endfunction
+
+  // A receiver takes a copy whose sequence is 32 or more behind the newest
+  // one it has seen from the node as out of its window.
+  function automatic void copy_skew(int q, int seq);
+    int skew;
+    if (sent_any[1-q]) begin
+      skew = seq_diff(seq, newest_sent[1-q]);
+      if (skew > copy_skew_peak) copy_skew_peak = skew;
+      check(skew < UNSENT_LIMIT, $sformatf(
+            "port %s sent seq %0d, %0d behind seq %0d of port %s",
+            PORT_NAME[q],
+            seq,
+            skew,
+            newest_sent[1-q],
+            PORT_NAME[1-q]
+            ));
+    end
+    if (!sent_any[q] || seq_diff(newest_sent[q], seq) > 0) newest_sent[q] = seq;
+    sent_any[q] = 1'b1;
   endfunction
 
   // a port that is down loses what it had not finished
@@ -361,6 +402,7 @@ module tb_hsr_host_tx;
       end_frame.release_cycle = cycle;
     end
     buffer_order[c].push_back(end_frame);
+    distance_order[c].push_back(end_frame);
     unsent_delta[cycle+1] += 1;
     fill_delta[c][cycle+1] += words_of(end_frame.length);
   endfunction
@@ -373,17 +415,36 @@ module tb_hsr_host_tx;
       if (buffer_order[c].size() > 0 && buffer_order[c][0].refs == 0 &&
           buffer_order[c][0].release_cycle < cycle) begin
         frame = buffer_order[c].pop_front();
+        frame.gone_cycle = cycle + 2;
         unsent_delta[cycle+2] -= 1;
         fill_delta[c][cycle+2] -= words_of(frame.length);
       end
     end
   endfunction
 
+  // The distance runs from the oldest frame held in either buffer to the
+  // sequence counter, and a freed frame leaves it with the fill.
   function automatic void status_model();
     if (unsent_delta.exists(cycle)) begin
       unsent_model += unsent_delta[cycle];
       unsent_delta.delete(cycle);
     end
+    distance_model = 0;
+    for (int c = 0; c < CLASS_COUNT; c++) begin
+      int distance;
+      while (distance_order[c].size() > 0 && distance_order[c][0].gone_cycle > 0 &&
+             distance_order[c][0].gone_cycle <= cycle) begin
+        void'(distance_order[c].pop_front());
+      end
+      distance = 0;
+      if (distance_order[c].size() > 0) distance = seq_diff(distance_order[c][0].seq, seq_model);
+      if (distance > distance_model) distance_model = distance;
+    end
+    if (distance_model > distance_peak) distance_peak = distance_model;
+    check(distance_model <= UNSENT_LIMIT, $sformatf(
+          "sequence distance %0d above %0d", distance_model, UNSENT_LIMIT));
+    check(!tready || distance_model < UNSENT_LIMIT, $sformatf(
+          "tready high at a sequence distance of %0d", distance_model));
     for (int c = 0; c < CLASS_COUNT; c++) begin
       if (fill_delta[c].exists(cycle)) begin
         fill_model[c] += fill_delta[c][cycle];
@@ -406,13 +467,18 @@ module tb_hsr_host_tx;
 
     first = offer_first && tvalid && (beat_count == 0);
     c     = tuser[9] ? CLASS_EXP : CLASS_NRM;
-    rule  = (int'(unsent) < UNSENT_LIMIT) && (fill_of[c] <= BUFFER_WORDS[c] - ROOM_WORDS);
+    rule  = (distance_model < UNSENT_LIMIT) && (fill_of[c] <= BUFFER_WORDS[c] - ROOM_WORDS);
 
     // admission: the first eligible cycle that meets both rules
     if (first && cycle >= idle_from && admit_cycle < 0) begin
-      if (rule) admit_cycle = cycle;
-      else if (int'(unsent) >= UNSENT_LIMIT) held_unsent_cycles++;
-      else held_room_cycles++;
+      if (rule) begin
+        admit_cycle = cycle;
+      end else if (distance_model >= UNSENT_LIMIT) begin
+        held_seq_cycles++;
+        if (unsent_model < UNSENT_LIMIT) held_few_unsent++;
+      end else begin
+        held_room_cycles++;
+      end
     end
 
     if (!(tvalid && tready)) begin
@@ -588,7 +654,10 @@ module tb_hsr_host_tx;
   always @(negedge clk) begin
     for (int c = 0; c < CLASS_COUNT; c++) begin
       for (int q = 0; q < PORT_COUNT; q++) begin
-        ready_of[c][q] = (int'($urandom_range(99)) < ready_pct[q]);
+        int pct;
+        pct = (c == CLASS_NRM && nrm_ready_pct[q] >= 0) ? nrm_ready_pct[q] : ready_pct[q];
+        ready_of[c][q] = (int'($urandom_range(99)) < pct) &&
+            !(c == CLASS_NRM && express_first[q] && exp_queued[q]);
       end
     end
   end
@@ -718,7 +787,7 @@ module tb_hsr_host_tx;
       begin
         repeat (3000) @(negedge clk);
         check(int'(unsent) == UNSENT_LIMIT, $sformatf("o_unsent %0d while held", unsent));
-        check(held_unsent_cycles > 1000, "the host was not held off at 32 unsent frames");
+        check(held_seq_cycles > 1000, "the host was not held off at 32 unsent frames");
         ready_pct = '{100, 100};
       end
     join
@@ -755,6 +824,29 @@ module tb_hsr_host_tx;
           "%0d frames started right after a reset", first_after_reset));
   endtask
 
+  // Port A reads a normal frame only while no express frame waits for it,
+  // and then slowly, as a port that sends express frames first. Port B reads
+  // everything. Express frames are freed as they leave, so the unsent frames
+  // stay few, and the distance rule alone holds the host off.
+  task automatic test_express();
+    bit aborted;
+    ready_pct     = '{100, 100};
+    nrm_ready_pct = '{10, 100};
+    express_first = '{1, 0};
+    repeat (2) begin
+      for (int n = 0; n < 4; n++) drive_frame($urandom_range(FRAME_MIN, 60), 1'b0, 0, 0, aborted);
+      for (int n = 0; n < 100; n++) drive_frame($urandom_range(FRAME_MIN, 60), 1'b1, 0, 0, aborted);
+    end
+    nrm_ready_pct = '{-1, -1};
+    express_first = '{0, 0};
+    drain(20000);
+    $display("MEASURE hsr_host_tx_held_by_distance_alone %0d cycles", held_few_unsent);
+    check(held_few_unsent > 1000, $sformatf(
+          "stimulus: the host was held off by the distance alone for %0d cycles", held_few_unsent));
+    check(distance_peak == UNSENT_LIMIT, $sformatf(
+          "stimulus: sequence distance reached %0d", distance_peak));
+  endtask
+
   task automatic test_drop();
     bit aborted;
     int lengths [$];
@@ -786,10 +878,14 @@ module tb_hsr_host_tx;
     offer_first       = 1'b0;
     up                = 2'b11;
     ready_pct         = '{100, 100};
+    nrm_ready_pct     = '{-1, -1};
+    express_first     = '{0, 0};
     word_gap_peak     = 0;
     store_to_sof_peak = 0;
     beat_gap_peak     = 0;
     unsent_peak       = 0;
+    distance_peak     = 0;
+    copy_skew_peak    = 0;
     first_after_reset = 0;
     if (!$value$plusargs("test=%s", test)) test = "basic";
 
@@ -805,6 +901,7 @@ module tb_hsr_host_tx;
       "holdoff":  test_holdoff();
       "reset":    test_reset();
       "drop":     test_drop();
+      "express":  test_express();
       default:    fail($sformatf("unknown test %s", test));
     endcase
 
@@ -813,6 +910,8 @@ module tb_hsr_host_tx;
     $display("MEASURE hsr_host_tx_frames_dropped %0d", dropped_total);
     $display("MEASURE hsr_host_tx_frames_delivered %0d", delivered_total);
     $display("MEASURE hsr_host_tx_unsent_peak %0d", unsent_peak);
+    $display("MEASURE hsr_host_tx_distance_peak %0d", distance_peak);
+    $display("MEASURE hsr_host_tx_copy_skew_max %0d", copy_skew_peak);
     if (test == "basic") begin
       $display("MEASURE hsr_host_tx_store_to_sof_max %0d cycles (limit %0d)", store_to_sof_peak,
                STORE_TO_SOF_MAX);

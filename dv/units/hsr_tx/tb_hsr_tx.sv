@@ -185,6 +185,11 @@ module tb_hsr_tx;
   int           expect_fwd;
   int           expect_local;
   int           expect_stomped;
+  int           sfd_fwd_seen;
+  int           sfd_local_seen;
+  bit           sfd_parity;
+  bit           er_parity;
+  int           last_burst_bytes;
   real          measure_fwd_max;
   real          measure_local_max;
   bit           measure_next;
@@ -508,6 +513,9 @@ module tb_hsr_tx;
   task automatic sfd_seen(input real sfd_time);
     frame_c f;
     f = expect_q[$];
+    sfd_parity = !sfd_parity;
+    if (expect_src[$] == SRC_FWD) sfd_fwd_seen++;
+    else if (expect_src[$] != SRC_FRAGMENT) sfd_local_seen++;
     if (f != null && f.src != SRC_FWD && f.ts_req) begin
       stamp_exp_time.push_back(sfd_time + real'(PHY_DELAY_NS));
       stamp_exp_tag.push_back(f.ts_tag);
@@ -526,6 +534,13 @@ module tb_hsr_tx;
     cut = expect_cut;
     expect_cut = 1'b0;
     bursts_seen++;
+    last_burst_bytes = b.data.size();
+    foreach (b.er[i]) begin
+      if (b.er[i]) begin
+        er_parity = !er_parity;
+        break;
+      end
+    end
     order_log.push_back(src);
     if (verbose) begin
       int ers;
@@ -593,8 +608,10 @@ module tb_hsr_tx;
     if (f.stomp) expect_stomped++;
   endtask
 
+  // Outputs under a later transmit reset are idle and are watched, so that an
+  // SFD launched in the last cycle before the reset is seen.
   always @(posedge tx_clk) begin
-    if (tx_rst_n !== 1'b1 || !rst_done) begin
+    if (!rst_done) begin
       // the transmitter's outputs are unknown until its first reset
     end else if (tx_en) begin
       if (!mon_in_burst) begin
@@ -880,35 +897,112 @@ module tb_hsr_tx;
     wait_idle();
   endtask
 
-  // a transmit reset and a core reset, each in the middle of a frame
-  task automatic test_reset();
-    frame_c f;
-    add(new_frame(SRC_NRM, 40, 1'b0));
-    expect_local++;
-    wait_idle();
+  // sent_fwd and sent_local against the SFDs on the wire
+  task automatic check_events(input string when);
+    check(events_fwd == sfd_fwd_seen, $sformatf(
+          "%s: sent_fwd %0d, forwarded SFDs seen %0d", when, events_fwd, sfd_fwd_seen));
+    check(events_local == sfd_local_seen, $sformatf(
+          "%s: sent_local %0d, local SFDs seen %0d", when, events_local, sfd_local_seen));
+    check(events_stomped == expect_stomped, $sformatf(
+          "%s: stomped %0d, expected %0d", when, events_stomped, expect_stomped));
+  endtask
 
-    f = new_frame(SRC_NRM, 1200, 1'b0);
-    add(f);
-    add(new_frame(SRC_EXP, 300, 1'b0));
-    add(new_fwd(500));
-    expect_local++;
-    wait_bytes(200);
+  // The flags of the transmitter return to zero under its reset, so the
+  // toggle of the SFD is set before the reset: the SFDs since the last
+  // transmit reset are made even before the frame that is cut.
+  task automatic even_sfds();
+    if (sfd_parity) begin
+      add(new_frame(SRC_NRM, 30, 1'b0));
+      expect_local++;
+      wait_idle();
+    end
+    check(!sfd_parity, "stimulus: even number of SFDs before the cut frame");
+  endtask
+
+  task automatic hold_tx_reset(input int cycles);
     expect_cut = 1'b1;
     @(posedge tx_clk);
     tx_rst_n <= 1'b0;
-    repeat (3) @(posedge tx_clk);
+    repeat (cycles) @(posedge tx_clk);
     tx_rst_n <= 1'b1;
+    sfd_parity = 1'b0;
+    er_parity  = 1'b0;
     check(!tx_en, "transmit reset did not end the burst");
     while (up !== 1'b0) @(posedge clk);
     checks++;
     wait_up();
     wait_idle();
+  endtask
+
+  // transmit resets with the SFD and underrun toggles set, a reset right
+  // after an SFD, and a core reset, each in the middle of a frame
+  task automatic test_reset();
+    frame_c f;
+    int     local_before;
+    add(new_frame(SRC_NRM, 40, 1'b0));
+    expect_local++;
+    wait_idle();
+
+    // a forwarded frame of 600 bytes, cut 40 bytes after its SFD for 120
+    // transmit cycles, after a stomped frame
+    f = new_fwd(96);
+    f.stomp = 1'b1;
+    add(f);
+    expect_fwd++;
+    wait_idle();
+    even_sfds();
+    check(er_parity, "stimulus: odd number of stomped frames before the reset");
+    add(new_fwd(600));
+    expect_fwd++;
+    wait_bytes(40);
+    check(sfd_parity, "stimulus: odd number of SFDs at the reset");
+    hold_tx_reset(120);
+    check_events("forwarded frame cut");
+
+    // a local frame with a stamp request cut, with frames of all three
+    // sources waiting
+    even_sfds();
+    f = new_frame(SRC_NRM, 1200, 1'b0);
+    f.ts_req = 1'b1;
+    add(f);
+    f = new_frame(SRC_EXP, 300, 1'b0);
+    f.ts_req = 1'b1;
+    add(f);
+    add(new_fwd(500));
+    expect_local++;
+    wait_bytes(200);
+    check(sfd_parity, "stimulus: odd number of SFDs at the reset");
+    hold_tx_reset(3);
+    check_events("local frame cut");
 
     for (int i = 0; i < 3; i++) add(new_frame(SRC_EXP, 80 + i, 1'b1));
     add(new_fwd(200));
     expect_local += 3;
     expect_fwd++;
     wait_idle();
+
+    // the reset is sampled on the edge after the one that launches the SFD
+    even_sfds();
+    f = new_frame(SRC_NRM, 100, 1'b0);
+    f.ts_req = 1'b1;
+    add(f);
+    expect_local++;
+    local_before = sfd_local_seen;
+    while (!(mon_in_burst && mon_burst.preamble == 7 && !mon_burst.sfd)) begin
+      @(posedge tx_clk);
+      #(0.1);
+    end
+    expect_cut = 1'b1;
+    tx_rst_n   = 1'b0;
+    repeat (10) @(posedge tx_clk);
+    tx_rst_n <= 1'b1;
+    sfd_parity = 1'b0;
+    er_parity  = 1'b0;
+    wait_up();
+    wait_idle();
+    check(sfd_local_seen == local_before + 1 && last_burst_bytes == 0,
+          "stimulus: the reset ends the burst right after its SFD");
+    check_events("reset after the SFD");
 
     // core reset in the middle of a forwarded frame
     f = new_fwd(1000);
@@ -987,6 +1081,7 @@ module tb_hsr_tx;
           "sent_local %0d, expected %0d", events_local, expect_local));
     check(events_stomped == expect_stomped, $sformatf(
           "stomped %0d, expected %0d", events_stomped, expect_stomped));
+    check_events("end of test");
     check(stamp_exp_tag.size() == 0, "stamped frames without their egress stamp");
     if (errors == 0) $display("RESULT: PASS checks=%0d", checks);
     else $display("RESULT: FAIL errors=%0d checks=%0d", errors, checks);
