@@ -255,8 +255,8 @@ The rules below hold in every window.
   implemented when it is listed in the register map below, with every
   instance of an indexed register.
 * A write to a read-only register (RO) is answered SLVERR and changes nothing.
-* A read of a write-only register (WO) returns zero. It is answered OKAY,
-  except in window 5, where it is answered SLVERR.
+* A read of a write-only register (WO) is answered OKAY with read data zero
+  and has no effect.
 * A write that a unit refuses for its value (a range named in the unit
   section) is answered SLVERR and changes nothing.
 * Bits that a register does not define read as zero and ignore writes,
@@ -280,7 +280,7 @@ The access types of the register map are listed below.
      - read and write; a read returns the value written, limited to the
        register's fields
    * - WO
-     - write only; the write acts, and a read returns zero
+     - write only; the write acts
    * - RW1C
      - read; writing one clears a sticky bit, writing zero leaves it, and
        level bits ignore writes
@@ -381,10 +381,10 @@ search in ``tbr_classify``, step and set in ``tbr_clk``, requests that meet in
      - Outcome
    * - a read and a write pending in the same cycle
      - the write is executed first
-   * - a counter event in the cycle of a clearing write (window 0, DD, TX)
+   * - a counter event in the cycle in which a clearing write acts (every
+       counter of access RO, WC)
      - the clear acts first and the event is counted, so the counter reads one
-   * - a counter event in the cycle of a clearing write (SUB)
-     - the event is lost and the counter reads zero
+       after a single event
    * - a sticky status event in the cycle of a write of one to its bit
        (IRQ_STATUS of window 0 and TX, SUB.EVQ_STATUS overflow)
      - the bit stays set

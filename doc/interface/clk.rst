@@ -76,8 +76,7 @@ Registers
 The register map of window 1 is given in the table. Offsets are byte addresses
 inside the window. A read or write of any other offset is answered with
 ``err`` (SLVERR); a read then returns zero and a write changes nothing. A write
-to a read-only register is answered with ``err`` and changes nothing. A read of a
-write-only register returns zero without error.
+to a read-only register is answered with ``err`` and changes nothing.
 
 .. list-table::
    :header-rows: 1

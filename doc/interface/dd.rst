@@ -503,8 +503,7 @@ ignored).
 A write of FORGET outside 1 to 60,000 is answered with ``err`` and changes
 nothing. A write to STASH_USED is answered with ``err``. The counters are 32
 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. The
-clear acts in the cycle of the acknowledge, and an event in that cycle is
-counted after the clear.
+clear acts in the cycle of the acknowledge.
 A counter includes a request from the cycle after its verdict.
 Every access is answered in the cycle after ``valid`` rises. A write of CTRL
 or FORGET acts on requests made from the cycle after the acknowledge;

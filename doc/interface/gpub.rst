@@ -315,11 +315,10 @@ addresses inside the window. A command write takes effect at the end of the
 cycle in which its ``ack`` is high, unless its row says otherwise. A write to
 UTC_OFFSET or QUALITY applies to events issued from that cycle on. A read or
 write of any other offset is answered with ``err``; a read then returns zero
-and a write changes nothing. A write to
-a read-only register and a read of a write-only register are answered with
-``err``; the read returns zero and the write changes nothing. Bits not listed
-read as zero and are ignored on a write. A publication index is taken from
-bits [5:0] of the written value; bits [31:6] are ignored.
+and a write changes nothing. A write to a read-only register is answered with
+``err`` and changes nothing. Bits not listed read as zero and are ignored on a
+write. A publication index is taken from bits [5:0] of the written value; bits
+[31:6] are ignored.
 
 The global registers are listed below. The 64-bit masks are read atomically:
 reading the low word takes a snapshot of both halves, and the high word

@@ -635,9 +635,9 @@ and sets the overflow flag. The flag stays set until firmware writes 1 to
 Counters
 ~~~~~~~~
 
-The five counters count for the whole block. Each is 32 bits wide and stops
-at 0xFFFFFFFF. A write of any value to a counter clears it, and an increment
-in the cycle of that write is lost.
+The six counters count for the whole block. Each is 32 bits wide and stops
+at 0xFFFFFFFF. A write of any value to a counter clears it in the cycle in
+which the request is taken, one cycle before its ``ack``.
 
 Latency
 ~~~~~~~

@@ -321,8 +321,7 @@ Receive counters
 
 Each port has the twelve counters listed below, at offset 0x100 for LAN A and
 0x180 for LAN B. Every counter is 32 bits wide and saturates at 0xFFFF_FFFF.
-A write of any value clears it. An event in the same cycle as the clearing
-write is counted after the clear, so the counter reads one.
+A write of any value clears it.
 
 .. list-table::
    :header-rows: 1

@@ -87,8 +87,7 @@ The register map of window 6 is given in the table. Offsets are byte
 addresses inside the window. A read or write of any other offset is answered
 with ``err``; a read then returns zero and a write changes nothing. Bits not
 listed read as zero and ignore writes. A write to a read-only register is
-answered with ``err`` and changes nothing. A read of a write-only register
-returns zero without error.
+answered with ``err`` and changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -259,8 +258,18 @@ returns zero without error.
        4i to 4i+3, byte 4i in [7:0].
 
 The counters at 0x040 to 0x06C (access WC) are 32 bits wide and saturate at
-0xFFFF_FFFF. A write of any value clears a counter. An event in the same cycle as the
-clearing write is counted after the clear, so the counter reads one.
+0xFFFF_FFFF. A write of any value clears a counter. A read returns, and a
+clearing write clears, the value of the cycle after ``valid`` rises on the
+configuration bus.
+
+TX_FRAMES_A and TX_FRAMES_B include a frame from the fourth rising edge of
+``i_clk`` after the transmit clock edge that drives its SFD onto GMII. The SFD
+reaches the core through a two-stage synchronizer, and the design counts it on
+the third edge. When no other register access is in progress, ``valid`` rises
+on the edge after the AXI4-Lite read address handshake, so a read whose
+address handshake falls on the second core edge after the SFD returns a count
+that includes the frame. The test ``tx_frames_sfd`` of ``make test`` makes
+that read after 24 frames on alternate LANs.
 
 IRQ_STATUS has the bits below. A level bit follows its source with one cycle
 of delay and ignores writes. A sticky bit is set by its event and cleared by

@@ -228,6 +228,7 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_mix_tests.svh"
   `include "tbr_prp_tb_cov_tests.svh"
   `include "tbr_prp_tb_gate_tests.svh"
+  `include "tbr_prp_tb_access_tests.svh"
 
   // test by name
   task automatic run_test(string name);
@@ -276,6 +277,8 @@ module tbr_prp_tb;
       "cov_axil_errors":  test_cov_axil_errors();
       "cov_pub_readback": test_cov_pub_readback();
       "regs_map":         test_regs_map();
+      "regs_wo_read":     test_regs_wo_read();
+      "regs_clear_event": test_regs_clear_event();
       "gate_smoke":       test_gate_smoke();
       default:            $fatal(1, "no test named %s", name);
     endcase

@@ -152,7 +152,7 @@ task automatic test_cov_pub_readback();
   axil_read(PUB_BASE + 20'h000, value);
   check(value == 32'd58, $sformatf("LEAD reads %0d", value));
   axil_write(PUB_BASE + 20'h000, 32'd1, AXI_RESP_SLVERR);
-  axil_read(PUB_BASE + 20'h200, value, AXI_RESP_SLVERR);
+  axil_read(PUB_BASE + 20'h200, value);
   check(value == '0, "a read of COMMIT returned data");
   axil_write(PUB_BASE + 20'h00C, 32'h1234_56A5);
   axil_read(PUB_BASE + 20'h00C, value);

@@ -398,7 +398,6 @@ task automatic test_regs_map();
   logic [19:0] probes      [ $];
   int          unmapped;
   int          high_offsets[];
-  logic [ 1:0] want;
 
   high_offsets = '{'h0FFC, 'h1200, 'h1800, 'h1030, 'h1068, 'h2FB0, 'h3000, 'h8000, 'hFFFC};
 
@@ -412,11 +411,10 @@ task automatic test_regs_map();
   end
   check_reset_values("after writes of read-only registers");
 
-  // write-only registers read zero, and window 5 refuses the read
+  // write-only registers read zero
   foreach (reg_access[name]) begin
     if (reg_access[name] != "WO") continue;
-    want = reg_window(name) == 5 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    axil_read(reg_instance(name, 0), value, want);
+    axil_read(reg_instance(name, 0), value, AXI_RESP_OKAY);
     check(value == 0, $sformatf("write-only %s reads %08x", name, value));
   end
 

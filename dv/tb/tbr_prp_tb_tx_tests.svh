@@ -293,11 +293,25 @@ task automatic test_tx_resets();
 endtask
 
 // ===========================================================================
-// TX_FRAMES read while a frame is on the wire
+// TX_FRAMES read while a frame is on the wire, and soon after its SFD
 // ===========================================================================
+
+// cycles of doc/interface/tx.rst from an SFD to its count in TX_FRAMES
+localparam int TX_FRAMES_BOUND = 4;
+
+// the time at which the SFD appears on GMII: tx_en high with 0xD5
+task automatic wait_tx_sfd(int port, output realtime sfd);
+  if (port == 0) begin
+    do @(tx_a_if.txd or tx_a_if.tx_en); while (!(tx_a_if.tx_en === 1'b1 && tx_a_if.txd === 8'hD5));
+  end else begin
+    do @(tx_b_if.txd or tx_b_if.tx_en); while (!(tx_b_if.tx_en === 1'b1 && tx_b_if.txd === 8'hD5));
+  end
+  sfd = $realtime;
+endtask
 
 task automatic test_tx_frames_sfd();
   logic [31:0] value;
+  int          worst;
   lans_up();
   for (int round = 0; round < 4; round++) begin
     int port;
@@ -315,5 +329,38 @@ task automatic test_tx_frames_sfd();
           round, tx_check.sfds[port]));
     wait_tx_idle();
   end
-  check_tx_counters(4, 0);
+
+  // A read that takes the counter exactly TX_FRAMES_BOUND core edges after
+  // the SFD. The address is driven on edge TX_FRAMES_BOUND - 3 after the SFD
+  // and taken on the next; the access starts in that cycle, valid rises one
+  // edge later and window 6 reads the counter in the cycle after, which
+  // begins at edge TX_FRAMES_BOUND. The probe gives the edge at which the
+  // count moved, for the measured figure only.
+  worst = 0;
+  for (int round = 0; round < 24; round++) begin
+    int            port;
+    int            counted;
+    int            delay;
+    realtime       sfd;
+    logic    [1:0] response;
+    port    = round % 2;
+    counted = tx_check.sfds[port] + 1;
+    wait_ns(real'(rng.range(0, 40)) + rng.uniform() * 8.0);
+    host_send(ethernet(HOST_MAC, node_mac(560 + round), 16'h88B5, 46 + 3 * round, 8'(round)),
+              2'(1 << port));
+    wait_tx_sfd(port, sfd);
+    @(posedge core_clk);
+    if ($realtime == sfd) @(posedge core_clk);
+    repeat (TX_FRAMES_BOUND - 4) @(posedge core_clk);
+    axil.read(reg_address(port == 0 ? "TX.TX_FRAMES_A" : "TX.TX_FRAMES_B"), value, response, 1);
+    check(response == AXI_RESP_OKAY && value == counted, $sformatf(
+          "LAN %0d: TX_FRAMES read %0d cycles after an SFD returns %0d, not %0d", port,
+          TX_FRAMES_BOUND, value, counted));
+    check(probe_event_at[PROBE_TX][port] > sfd, "stimulus: no count of the SFD seen");
+    delay = int'($ceil((probe_event_at[PROBE_TX][port] - sfd) / (2.0 * CORE_HALF_NS)));
+    if (delay > worst) worst = delay;
+    wait_tx_idle();
+  end
+  $display("MEASURE tx_frames_sfd_cycles %0d", worst);
+  check_tx_counters(28, 0);
 endtask

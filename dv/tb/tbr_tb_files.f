@@ -6,5 +6,6 @@ dv/tb/tbr_tb_pkg.sv
 dv/tb/tbr_tb_model_pkg.sv
 dv/tb/tbr_dd_stream_sva.sv
 dv/tb/tbr_dd_table_sva.sv
+dv/tb/tbr_count_probe.sv
 +incdir+dv/tb
 dv/tb/tbr_prp_tb.sv

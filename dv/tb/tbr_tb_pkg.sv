@@ -29,6 +29,25 @@ package tbr_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Counter probes
+  // ===========================================================================
+
+  // The probes bound by dv/tb/tbr_count_probe.sv stamp the core edge that ends
+  // each cycle of a counter event, a counter clear or a DD request. Tests use
+  // the stamps only to place a write in time, never as an expected value.
+  localparam int PROBE_REGS = 0;
+  localparam int PROBE_DD = 1;
+  localparam int PROBE_GSUB = 2;
+  localparam int PROBE_TX = 3;
+  localparam int PROBE_DD_REQ = 4;
+  localparam int PROBE_N = 5;
+  localparam int PROBE_W = 32;
+
+  realtime     probe_event_at[PROBE_N][PROBE_W];
+  realtime     probe_clear_at[PROBE_N][PROBE_W];
+  int unsigned probe_meets   [PROBE_N][PROBE_W];
+
+  // ===========================================================================
   // Random numbers
   // ===========================================================================
 

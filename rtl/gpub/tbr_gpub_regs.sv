@@ -353,6 +353,9 @@ module tbr_gpub_regs
                   active_hi_r <= 32'(64'(i_active) >> 32);
                 end
                 ADDR_ACTIVE_HI:   rdata_r <= active_hi_r;
+                ADDR_COMMIT, ADDR_ENABLE, ADDR_DISABLE, ADDR_EVENT, ADDR_RESUME, ADDR_PRESET: begin
+                  rdata_r <= '0;
+                end
                 default:          err_r <= 1'b1;
               endcase
             end

@@ -169,7 +169,7 @@ module tbr_gsub_regs
       for (int idx = 0; idx < CNT_N; idx++) begin
         logic [32:0] sum;
         sum = {1'b0, count_r[idx]} + 33'(count_step[idx]);
-        if (count_clear[idx]) count_r[idx] <= '0;
+        if (count_clear[idx]) count_r[idx] <= 32'(count_step[idx]);
         else count_r[idx] <= sum[32] ? '1 : sum[31:0];
       end
     end

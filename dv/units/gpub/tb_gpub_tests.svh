@@ -455,7 +455,7 @@ task automatic test_regs();
     end
   end
 
-  // read-only registers refuse writes, write-only ones refuse reads
+  // read-only registers refuse writes, write-only ones read zero
   cfg_write(R_LEAD, 32'h1, 1'b1);
   cfg_write(R_EVENTS, 32'h1, 1'b1);
   cfg_write(R_DISPATCHES, 32'h1, 1'b1);
@@ -465,7 +465,7 @@ task automatic test_regs();
   cfg_write(pub_addr(3, W_ST_NUM), 32'h1, 1'b1);
   cfg_write(pub_addr(3, W_CFG), 32'h1, 1'b1);
   for (int a = 0; a < 6; a++) begin
-    cfg_read(R_COMMIT + 16'(4 * a), value, 1'b1);
+    cfg_read(R_COMMIT + 16'(4 * a), value);
     check(value == 0, "write-only register read as nonzero");
   end
   read_expect(R_LEAD, 32'(LEAD_NS), "LEAD after refused write");
