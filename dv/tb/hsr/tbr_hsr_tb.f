@@ -1,0 +1,9 @@
+-f rtl/tbr_hsr.f
+dv/tb/tbr_gmii_rx_if.sv
+dv/tb/tbr_gmii_tx_if.sv
+dv/tb/tbr_axil_if.sv
+dv/tb/tbr_axis_if.sv
+dv/tb/tbr_tb_pkg.sv
+dv/tb/hsr/tbr_hsr_model_pkg.sv
++incdir+dv/tb/hsr
+dv/tb/hsr/tbr_hsr_tb.sv
