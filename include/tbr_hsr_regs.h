@@ -266,7 +266,7 @@
 #define TBR_HSR_DELIVERED_A                            0x0012Cu
 #define TBR_HSR_DELIVERED_A_RESET                      0x00000000u
 
-/* frames of port A dropped from the forward buffer before sending */
+/* frames of port A dropped or cut by the forward buffer */
 #define TBR_HSR_FWD_DROPPED_A                          0x00130u
 #define TBR_HSR_FWD_DROPPED_A_RESET                    0x00000000u
 
@@ -330,7 +330,7 @@
 #define TBR_HSR_DELIVERED_B                            0x001ACu
 #define TBR_HSR_DELIVERED_B_RESET                      0x00000000u
 
-/* frames of port B dropped from the forward buffer before sending */
+/* frames of port B dropped or cut by the forward buffer */
 #define TBR_HSR_FWD_DROPPED_B                          0x001B0u
 #define TBR_HSR_FWD_DROPPED_B_RESET                    0x00000000u
 

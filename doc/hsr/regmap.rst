@@ -229,7 +229,7 @@ The table lists the registers of window 0 at their AXI4-Lite addresses.
      - FWD_DROPPED_A
      - RO, WC
      - 0x00000000
-     - frames of port A dropped from the forward buffer before sending
+     - frames of port A dropped or cut by the forward buffer
    * - 0x00134
      - OVERSIZE_CUT_A
      - RO, WC
@@ -309,7 +309,7 @@ The table lists the registers of window 0 at their AXI4-Lite addresses.
      - FWD_DROPPED_B
      - RO, WC
      - 0x00000000
-     - frames of port B dropped from the forward buffer before sending
+     - frames of port B dropped or cut by the forward buffer
    * - 0x001B4
      - OVERSIZE_CUT_B
      - RO, WC

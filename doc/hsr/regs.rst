@@ -462,8 +462,9 @@ gives its exact condition in its own section.
    * - +0x30
      - FWD_DROPPED_x
      - fwd ``dropped``
-     - bad or flushed frames dropped by the forward buffer before they
-       started
+     - frames dropped by the forward buffer: a bad frame that had not
+       started, a frame whose end came before its verdict, and every frame
+       dropped or cut by a flush (``doc/hsr/fwd.rst``)
    * - +0x34
      - OVERSIZE_CUT_x
      - fwd ``oversize_cut``
