@@ -333,3 +333,100 @@ and the duplicate-discard specification. The table keeps the findings.
      - low
      - Open. No directed test aims at this case yet.
      - none
+
+Review of the HSR node
+======================
+
+The architecture of the HSR node (``tbr_hsr``) was reviewed before design work
+by a reviewer who had no part in it and read the requirements, the node's plan
+and the parts of the PRP plan that it reuses. The plan that the node was built
+from carries every fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Base 1000 at node R. Copy 1001 arrives with a bit error that makes its
+       sequence read 1003 and its CRC bad. A header access that wrote the
+       table moved base to 1003 and marked 1003 as sent, so the good 1003 was
+       never forwarded; a flip of bit 14 moved base 16,384 ahead.
+     - high
+     - The header access only reads. The frame-end access writes, and only
+       for a good frame; a stomped frame does not count as sent.
+     - ``hsr_dd_bad`` (unit, both ports, bit-14 flip); top level
+       ``hsr_bad_seq``
+   * - H2
+     - Port A alternates forwarded and local frames at line rate, port B is
+       idle, and the host stores 150 short frames: A's copies fall 64 or more
+       sequence numbers behind B's, and a receiver delivers them again.
+     - high
+     - The host stream is held off while 32 or more stored frames have not
+       left on every up port (see N1 for the rule as built).
+     - ``hsr_host_tx_holdoff`` (unit); top level ``hsr_host_burst``, checked
+       at a receiving node model
+   * - H3
+     - 1,600 bytes free pass the admission, and a 2,000-byte frame overwrote
+       the oldest queued frame.
+     - high
+     - The writer stops at 1,536 bytes and ends the frame as oversize,
+       stomped if started and dropped otherwise.
+     - ``hsr_fwd_oversize_1``, ``hsr_fwd_oversize_2`` (unit); top level
+       ``hsr_oversize_full``
+   * - H4
+     - Strict priority for local express frames let a host that always keeps
+       an express frame queued stop forwarding.
+     - medium
+     - At most one express frame goes ahead of a waiting forwarded frame;
+       forwarded and normal frames then alternate.
+     - ``hsr_tx_order`` (unit); top level ``hsr_express_burst``
+   * - H5
+     - With the ingress 100 ppm fast and the egress 100 ppm slow, 64-byte
+       frames at the minimum gap fill the 8 KiB buffer after about 520,000
+       frames.
+     - medium
+     - The budget is stated for bursts of up to 500,000 frames, and the
+       specification gives the loss rate of a longer burst.
+     - top level ``hsr_line_rate`` (3,000 frames each way with the clocks
+       200 ppm apart; the 500,000-frame figure is not simulated)
+
+Findings of the node's verification
+-----------------------------------
+
+The top-level tests, written from the specification, found the cases below
+in the plan itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - N1
+     - Port A forwards ring frames while the host sends 4 normal and then
+       100 express frames. The express frames leave both ports and are freed,
+       so fewer than 32 frames are ever unsent, but the normal frames wait on
+       A behind them and leave over 200 sequence numbers after their B
+       copies, so a receiver delivers them twice.
+     - high
+     - The host stream is held off while the sequence distance from the
+       oldest frame not yet sent on every up port to the next sequence number
+       is 32 or more, which also bounds the count of unsent frames.
+     - ``hsr_host_tx_express`` (unit); top level ``hsr_host_burst_express``
+   * - N2
+     - A frame whose source MAC is no node of the ring arrives with a bad CRC
+       (a bit error in the source address). Every node starts it by
+       cut-through and stomps it again, no node takes it as its own, and a
+       bad frame marks no window, so it goes round without end.
+     - high
+     - Open. Marking a bad frame at its end would bring back H1; a fix needs
+       a rule that recognizes a stomped frame on its next pass.
+     - top level ``hsr_ring3_stomp_alien`` (a listed known issue)
