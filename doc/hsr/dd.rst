@@ -95,12 +95,16 @@ Header access
 
 A header record is a forward candidate when ``accept`` and ``has_tag`` are
 set and ``own_src`` and ``own_dst`` are clear. Only a candidate reads the table.
-The sequence s is marked when the source has a live node entry, s lies in its
-main window (``base - s`` modulo 2^16 at most 63) and the sent bit of port q
-is set at s. A sequence ahead of or behind the main window is not marked, and
-so is every sequence of a node without a live entry. The verdict of a header
-record made in cycle R is on ``o_fwd_verdict[p]`` in cycle R + 20, with the
-fields below.
+The sequence s is marked when the source has a live node entry and either s
+lies in its main window (``base - s`` modulo 2^16 at most 63) and the sent bit
+of port q is set at s, or s lies behind the main window in the open trial
+(rows C2 and C3 of section 4) and the trial seen bit of port p is set at s.
+The trial is judged open at the table time of the header access. Only a copy
+that was sent on q can come back on p, so a good copy that ended on p in the
+trial counts as sent on q. Any other sequence is not marked, and neither is
+any sequence of a node without a live entry. The verdict of a header record
+made in cycle R is on ``o_fwd_verdict[p]`` in cycle R + 20, with the fields
+below.
 
 .. list-table::
    :header-rows: 1
@@ -254,7 +258,8 @@ applies decides. "Mark q" sets bit s of the sent window of q when
    * - C2
      - trial open, td ≤ 63, tseen of q set at s, node quiet (confirm)
      - not thost(s)
-     - base = tbase, host = thost, sent windows clear; then as C1
+     - base = tbase, host = thost, sent_a = tseen_b, sent_b = tseen_a; then
+       as C1
    * - C3
      - trial open, td ≤ 63
      - not thost(s)
@@ -275,15 +280,21 @@ applies decides. "Mark q" sets bit s of the sent window of q when
 The host window behaves as the stored bitmap of ``tbr_dd`` with keep in place
 of ``stored``: a restarted node is followed in the trial window and confirmed
 by the other port's copy once it has been quiet, with the examples, bounds
-and limits given in ``doc/interface/dd.rst``. The forwarding rule uses the
-main window only. A frame of a restarted node is behind the main window until
-the confirm, so it is forwarded on each port without a mark. The confirm
-clears both sent windows, because the trial keeps no sent bits, so a copy of
-the trial range that arrives after the confirm is forwarded once more. For
-the same reason a copy of a restarted node that circulates because the node
-left the ring again before it was confirmed is forwarded on every lap until
-the entry expires. A bad frame, whatever sequence number it carries, reaches
-no row.
+and limits given in ``doc/interface/dd.rst``. A frame of a restarted node is
+behind the main window until the confirm. Its first copy on each port is
+forwarded, and a copy that comes back on a port where a good copy already
+ended is marked by the trial seen bit of that port. The trial keeps no sent
+bits, so the confirm takes the seen bits of each port as the sent window of
+the other one. A frame of the trial that was seen on p but refused or not
+forwarded is then marked as sent on q as well. This costs nothing, because
+such a frame was never sent on q and no copy of it can come back on p. A bad
+frame, whatever sequence number it carries, reaches no row.
+
+The restart rules keep the limit of ``tbr_dd`` for a new stream. When the
+copies of one port fall a window or more behind the newest trial frame of
+the other port before the confirm, each of them opens the trial again and
+clears its bits, so it is delivered a second time and counted in
+OUT_OF_WINDOW. It is still forwarded once.
 
 A request made while the RAMs are cleared after a reset (section Reset) is
 answered as if no node entry existed and writes nothing: a candidate is not
@@ -408,6 +419,17 @@ A − 4, A − 6 and earlier. The table lists where each reaches it.
        the distances to base and tbase are not formed behind the choice of
        the entry
 
+The row of the written entry is not formed from the written entry itself,
+which waits for the window update. The update stage forms the entry's base,
+tbase, trial, trial seen bits and times once for each outcome (new node and
+rows C1 to C5) straight from the decide registers, forms the row of each for
+the access in the match stage, and picks one at the end, which gives the row
+of the entry as written. The pick is a
+one-hot copy of the hit and the row, registered in the decide stage beside
+them, because the registers of the hit and the row also steer every field of
+the written entry, and their fan-out would otherwise lie on the path to the
+row register.
+
 A read never falls in a write cycle, since reads are even and writes odd. The
 access two cycles ahead is still computing while an access is matched, and
 its write reaches the decide stage as a register, so no state loops back
@@ -464,9 +486,12 @@ builds it from two 256 x 256 one-port SRAM macros (``fakeram7_256x256``,
 file. The stash (16 entries of 498 bits) is held in flops.
 
 Synthesis of the unit alone (``make synth-hsr_dd``) meets the 1,739 ps core
-clock with 75.7 ps of slack, and 35 ps by its estimate of the layout. The
-latest path runs from the update stage into the row register of the written
-entry. The unit has 56,847 cells, 15,099 of them registers, and 16 macros.
+clock with 80.0 ps of slack, on the path from ``i_tick_ms`` under the port
+budget of a unit, and with 6 ps by its estimate of the layout, on a path of
+the intake. In the synthesis of the whole node (``make synth-hsr``) the worst
+endpoint of the unit has 79.2 ps of slack (the register of the one-hot
+outcome), and the row register of the written entry has 113.4 ps. The unit
+has 57,199 cells, 15,104 of them registers, and 16 macros.
 
 Registers
 =========
@@ -557,7 +582,9 @@ and runs the sweeps as stated above. The tests are listed below.
      - first copy forwarded and delivered; the partner copy a host duplicate;
        returning copies refused on each port; a refused admission leaves no
        mark; own unicast, other unicast, untagged, own and disabled-port
-       frames; the edge of the window
+       frames; the edge of the window; behind the window, the first copy of
+       each port forwarded and a copy seen on the same port in the trial
+       marked
    * - ``hsr_dd_bad``
      - a bad frame whose sequence was moved ahead (also by bit 14) writes
        nothing, and the good frames after it are forwarded on both ports and
@@ -603,6 +630,25 @@ and runs the sweeps as stated above. The tests are listed below.
    * - ``hsr_dd_regs``
      - register reset values, FORGET range, ``err`` on every unmapped offset
        and on writes to STASH_USED, counters cleared by a write
+   * - ``hsr_dd_model_m1``
+     - a restarted node leaves the ring before the confirm; its copy
+       forwarded from A comes back on A three times, each a forward and a
+       host duplicate
+   * - ``hsr_dd_model_m2``
+     - a quiet node restarts, B's copy opens the trial and A's confirms it;
+       the confirm delivers nothing new and B's copy coming back on B is a
+       forward duplicate
+   * - ``hsr_dd_model_m3``
+     - the limit of the restart rules: B's copies 5 to 70 fall behind A's
+       during the trial and are delivered a second time, forwarded once and
+       counted out of window
+   * - ``hsr_dd_model_m4``
+     - bad frames of a known node carrying 1,003 and 1,003 with bit 14
+       flipped, then good frames 1,001 to 1,003 forwarded on both ports and
+       delivered once
+   * - ``hsr_dd_model_m5``
+     - an unstored copy and the other port's copy delivered; a refused copy
+       and the next copy on the same port forwarded
 
 The directed tests also check their own expectation on the model's verdicts,
 so a rule that the model and the design share wrongly shows up there.

@@ -43,13 +43,14 @@ module tbr_hsr_dd
 
   // The oldest last-seen time that is still live, the oldest that is still
   // recent (not quiet) and the oldest trial time that is still fresh, all in
-  // step with now_r.
-  logic [TIME_W-1:0] now_next;
+  // step with now_r. The tick only selects between sums of registers, so the
+  // input does not lead into a subtraction. FORGET can change between ticks.
+  logic [TIME_W-1:0] now_step;
   logic [TIME_W-1:0] oldest_r;
   logic [TIME_W-1:0] recent_r;
   logic [TIME_W-1:0] fresh_r;
 
-  assign now_next = i_tick_ms ? now_r + 1'b1 : now_r;
+  assign now_step = now_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -57,11 +58,13 @@ module tbr_hsr_dd
       oldest_r <= '0 - FORGET_RESET;
       recent_r <= '0 - QUIET_TIME + 1'b1;
       fresh_r  <= '0 - TRIAL_LIFE;
+    end else if (i_tick_ms) begin
+      now_r    <= now_step;
+      oldest_r <= now_step - forget;
+      recent_r <= now_step - QUIET_TIME + 1'b1;
+      fresh_r  <= now_step - TRIAL_LIFE;
     end else begin
-      now_r    <= now_next;
-      oldest_r <= now_next - forget;
-      recent_r <= now_next - QUIET_TIME + 1'b1;
-      fresh_r  <= now_next - TRIAL_LIFE;
+      oldest_r <= now_r - forget;
     end
   end
 
@@ -161,9 +164,14 @@ module tbr_hsr_dd
       .o_judge       (dec_judge)
   );
 
-  // only the valid bit is reset; the fields follow it
+  // Only the valid bit is reset; the fields follow it. The outcome is kept
+  // once more, one-hot, for the row of the written entry alone, because the
+  // hit and row bits of judge_r also steer the whole written entry.
+  logic [OUTCOME_N-1:0] outcome_r;
+
   always_ff @(posedge i_clk) begin
-    judge_r <= dec_judge;
+    judge_r   <= dec_judge;
+    outcome_r <= write_outcome(dec_judge.hit, dec_judge.rule.row);
     if (!i_rst_n) judge_r.acc.valid <= 1'b0;
   end
 
@@ -205,15 +213,28 @@ module tbr_hsr_dd
   end
 
   // The access in the match stage decides next, against this write, so the
-  // row of the written entry is formed here for its number and port.
-  logic ahead_quiet;
-  logic ahead_fresh;
+  // row of the written entry is formed here for its number and port. It is
+  // formed for every outcome from the judge registers and chosen last.
+  tbr_dd_pkg::rule_t ahead_rule;
 
-  assign ahead_quiet = !tbr_dd_pkg::time_live(upd_write.data.last, recent_r, now_r);
-  assign ahead_fresh = tbr_dd_pkg::time_live(upd_write.data.tlast, fresh_r, now_r);
+  tbr_hsr_dd_ahead u_ahead (
+      .i_seq        (judge_r.acc.seq),
+      .i_port       (judge_r.acc.port),
+      .i_entry      (judge_r.entry),
+      .i_trial_shift(judge_r.rule.trial_shift),
+      .i_trial_far  (judge_r.rule.trial_far),
+      .i_judge_now  (judge_r.now),
+      .i_outcome    (outcome_r),
+      .i_match_seq  (match_seq),
+      .i_match_port (match_port),
+      .i_now        (now_r),
+      .i_recent     (recent_r),
+      .i_fresh      (fresh_r),
+      .o_rule       (ahead_rule)
+  );
 
   always_ff @(posedge i_clk) begin
-    ahead_rule_r <= node_rule(upd_write.data, match_seq, match_port, ahead_quiet, ahead_fresh);
+    ahead_rule_r <= ahead_rule;
   end
 
   // ===========================================================================
@@ -377,6 +398,21 @@ module tbr_hsr_dd
     write_r.valid && (write_r.put != '0) && write_r.data.trial |->
       (SEQ_W'(write_r.data.base - write_r.data.tbase) >= SEQ_W'(WIN_N)) &&
       (SEQ_W'(write_r.data.base - write_r.data.tbase) <= SEQ_W'(1 << (SEQ_W - 1))));
+
+  // the row formed early is the row of the entry that is written
+  logic              written_quiet;
+  logic              written_fresh;
+  tbr_dd_pkg::rule_t written_rule;
+
+  assign written_quiet = !tbr_dd_pkg::time_live(upd_write.data.last, recent_r, now_r);
+  assign written_fresh = tbr_dd_pkg::time_live(upd_write.data.tlast, fresh_r, now_r);
+  assign written_rule = node_rule(
+      upd_write.data, match_seq, match_port, written_quiet, written_fresh
+  );
+
+  a_ahead_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    upd_write.valid && (upd_write.put != '0) |-> (ahead_rule == written_rule));
 
   // a trial confirms only for a quiet node
   a_confirm_quiet :

@@ -143,6 +143,15 @@ package tbr_hsr_dd_pkg;
     logic [TIME_W-1:0]  now;
   } judge_t;
 
+  // outcomes of the update stage; C1 to C5 keep the numbers of their rows
+  localparam int unsigned OUTCOME_N = 6;
+  localparam int unsigned OUTCOME_NEW = 0;
+  localparam int unsigned OUTCOME_C1 = 1;
+  localparam int unsigned OUTCOME_C2 = 2;
+  localparam int unsigned OUTCOME_C3 = 3;
+  localparam int unsigned OUTCOME_C4 = 4;
+  localparam int unsigned OUTCOME_C5 = 5;
+
   // verdict of either access, held for its source
   typedef struct packed {
     logic valid;
@@ -180,6 +189,24 @@ package tbr_hsr_dd_pkg;
                                                   input logic port, input logic quiet,
                                                   input logic fresh);
     return tbr_dd_pkg::window_rule(to_dd_entry(node), seq, port, quiet, fresh);
+  endfunction
+
+  // outcome of a decided access, one-hot; rows outside C1 to C4 act as C5
+  function automatic logic [OUTCOME_N-1:0] write_outcome(input logic hit,
+                                                         input tbr_dd_pkg::row_e row);
+    logic [OUTCOME_N-1:0] outcome;
+    outcome = '0;
+    if (!hit) outcome[OUTCOME_NEW] = 1'b1;
+    else begin
+      case (row)
+        tbr_dd_pkg::ROW_C1: outcome[OUTCOME_C1] = 1'b1;
+        tbr_dd_pkg::ROW_C2: outcome[OUTCOME_C2] = 1'b1;
+        tbr_dd_pkg::ROW_C3: outcome[OUTCOME_C3] = 1'b1;
+        tbr_dd_pkg::ROW_C4: outcome[OUTCOME_C4] = 1'b1;
+        default: outcome[OUTCOME_C5] = 1'b1;
+      endcase
+    end
+    return outcome;
   endfunction
 
 endpackage

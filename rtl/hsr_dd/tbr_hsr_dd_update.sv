@@ -36,11 +36,13 @@ module tbr_hsr_dd_update
   logic [WIN_N-1:0] pos_bit;
   logic [WIN_N-1:0] mark_bit;
   logic [WIN_N-1:0] sent_other;
+  logic [WIN_N-1:0] tseen_own;
 
   assign pos        = acc.seq[POS_W-1:0];
   assign pos_bit    = WIN_N'(1) << pos;
   assign mark_bit   = acc.forwarded ? pos_bit : '0;
   assign sent_other = acc.port ? entry.sent_a : entry.sent_b;
+  assign tseen_own  = acc.port ? entry.tseen_b : entry.tseen_a;
 
   // ===========================================================================
   // Host window and restart rules of tbr_dd
@@ -71,8 +73,10 @@ module tbr_hsr_dd_update
   // Sent windows
   // ===========================================================================
 
-  // A move ahead clears the positions the base passes; a confirm starts both
-  // windows empty, because the trial keeps no sent bits.
+  // A move ahead clears the positions the base passes. A confirm takes the
+  // trial seen bits of each port as sent on the other one, because a good
+  // copy that ended on one port of the trial may have been forwarded to the
+  // other, and its returning copy must find the mark.
   logic [WIN_N-1:0] pass_span;
   logic [WIN_N-1:0] sent_a;
   logic [WIN_N-1:0] sent_b;
@@ -87,8 +91,8 @@ module tbr_hsr_dd_update
     case (i_judge.rule.row)
       tbr_dd_pkg::ROW_C1: ;
       tbr_dd_pkg::ROW_C2: begin
-        sent_a = '0;
-        sent_b = '0;
+        sent_a = entry.tseen_b;
+        sent_b = entry.tseen_a;
       end
       tbr_dd_pkg::ROW_C4: begin
         sent_a = sent_a & ~pass_span;
@@ -169,15 +173,22 @@ module tbr_hsr_dd_update
   // Verdict
   // ===========================================================================
 
-  // A header access finds the sequence marked only inside the main window,
-  // which is row C1 of the window rules.
-  logic hdr_source;
-  logic marked;
-  logic deliver;
+  // A header access finds the sequence marked in the main window (row C1) by
+  // the sent window of q, and in an open trial (rows C2 and C3) by the trial
+  // seen bit of its own port, since only a copy sent on q comes back on p.
+  logic             hdr_source;
+  logic             in_main;
+  logic             in_trial;
+  logic             marked;
+  logic             deliver;
+  tbr_dd_pkg::row_e row;
 
+  assign row = i_judge.rule.row;
   assign hdr_source = (acc.source == SRC_W'(SRC_HDR_A)) || (acc.source == SRC_W'(SRC_HDR_B));
-  assign marked     = is_hdr && hit && (i_judge.rule.row == tbr_dd_pkg::ROW_C1) && sent_other[pos];
-  assign deliver    = is_end ? (acc.keep && (!hit || win_host)) : (acc.good && acc.keep);
+  assign in_main = (row == tbr_dd_pkg::ROW_C1);
+  assign in_trial = (row == tbr_dd_pkg::ROW_C2) || (row == tbr_dd_pkg::ROW_C3);
+  assign marked = is_hdr && hit && ((in_main && sent_other[pos]) || (in_trial && tseen_own[pos]));
+  assign deliver = is_end ? (acc.keep && (!hit || win_host)) : (acc.good && acc.keep);
 
   always_comb begin
     o_result       = '0;

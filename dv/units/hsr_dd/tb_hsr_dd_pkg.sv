@@ -236,16 +236,23 @@ package tb_hsr_dd_pkg;
     // Header access
     // -------------------------------------------------------------------------
 
+    // Marked in the main window when sent on q, and behind it in an open
+    // trial when a good copy already ended on this port.
     function void header(frame_c f, longint now, bit clearing);
       int          q;
       logic [15:0] d;
+      logic [15:0] td;
+      bit          open;
       bit          marked;
       q          = 1 - f.port;
       marked     = 0;
       f.hdr_done = 1;
       if (f.candidate() && !clearing && live(f.src, now)) begin
-        d = nodes[f.src].base - f.hdr_seq;
+        d    = nodes[f.src].base - f.hdr_seq;
+        td   = nodes[f.src].tbase - f.hdr_seq;
+        open = nodes[f.src].trial && (now - nodes[f.src].tlast <= M_TRIAL_LIFE);
         if (d <= 63) marked = nodes[f.src].sent[q][d];
+        else if (open && td <= 63) marked = nodes[f.src].tseen[f.port][td];
       end
       f.fwd_dup = f.candidate() && marked;
       f.forward = f.candidate() && !marked && f.admitted;
@@ -383,8 +390,8 @@ package tb_hsr_dd_pkg;
         last_row  = ROW_C2;
         n.base    = n.tbase;
         n.host    = n.thost;
-        n.sent[0] = 0;
-        n.sent[1] = 0;
+        n.sent[0] = n.tseen[1];
+        n.sent[1] = n.tseen[0];
         deliver   = keep && !n.host[td];
         if (fwd) n.sent[q][td] = 1;
         if (deliver) n.host[td] = 1;

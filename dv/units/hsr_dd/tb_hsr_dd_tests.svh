@@ -135,9 +135,13 @@ task automatic t_first();
   f[3] = frame(0, m, 16'd36);
   one(f[3]);
   expect_fwd(f[3], 1, 0, 0, "behind the window not marked");
-  f[4] = frame(0, m, 16'd36);
+  expect_row(f[3], ROW_C5, "behind the window opens the trial");
+  f[4] = frame(1, m, 16'd36);
   one(f[4]);
-  expect_fwd(f[4], 1, 0, 0, "behind the window still not marked");
+  expect_fwd(f[4], 1, 0, 0, "behind the window, first copy on B not marked");
+  f[5] = frame(0, m, 16'd36);
+  one(f[5]);
+  expect_fwd(f[5], 0, 0, 1, "behind the window, seen on A in the trial");
   check_counters();
 endtask
 
@@ -805,6 +809,170 @@ task automatic t_regs();
 endtask
 
 // ===========================================================================
+// Cases of the duplicate-discard models
+// ===========================================================================
+
+// a source that sent 4,990 to 5,000 on both ports, then ms of silence
+task automatic old_stream(logic [47:0] m, longint ms);
+  frame_c fa;
+  frame_c fb;
+  for (int s = 4990; s <= 5000; s++) send_pair(m, 16'(s), 2, fa, fb);
+  drain();
+  advance_ms(ms);
+endtask
+
+// M1: a restarted source leaves the ring before its trial is confirmed, so
+// its copy forwarded from A comes back on A, lap after lap
+task automatic t_model_m1();
+  logic [47:0] m;
+  frame_c      f;
+  m = 48'h0200_0000_0D01;
+  old_stream(m, 30);
+  f = frame(0, m, 16'd0);
+  one(f);
+  expect_row(f, ROW_C5, "M1 A0 opens the trial");
+  expect_fwd(f, 1, 0, 0, "M1 A0 forwarded");
+  expect_host(f, 1, 0, "M1 A0 delivered");
+  check(f.forwarded, "M1 A0 flagged forwarded");
+  for (int lap = 1; lap <= 3; lap++) begin
+    f = frame(0, m, 16'd0);
+    one(f);
+    expect_fwd(f, 0, 0, 1, $sformatf("M1 lap %0d of A0 a forward duplicate", lap));
+    expect_host(f, 0, 1, $sformatf("M1 lap %0d of A0 a host duplicate", lap));
+    expect_row(f, ROW_C3, $sformatf("M1 lap %0d of A0 in the trial", lap));
+  end
+  check_counters();
+endtask
+
+// M2: a quiet source restarts, port A's copy confirms the trial that port
+// B's copy opened, then port B's forwarded copy comes back on B
+task automatic t_model_m2();
+  logic [47:0] m;
+  frame_c      f;
+  m = 48'h0200_0000_0D02;
+  old_stream(m, 150);
+  f = frame(1, m, 16'd0);
+  one(f);
+  expect_row(f, ROW_C5, "M2 B0 opens the trial");
+  expect_fwd(f, 1, 0, 0, "M2 B0 forwarded");
+  expect_host(f, 1, 0, "M2 B0 delivered");
+  f = frame(0, m, 16'd0);
+  one(f);
+  expect_row(f, ROW_C2, "M2 A0 confirms");
+  expect_fwd(f, 1, 0, 0, "M2 A0 forwarded");
+  expect_host(f, 0, 1, "M2 confirm delivers nothing new");
+  f = frame(1, m, 16'd0);
+  one(f);
+  expect_row(f, ROW_C1, "M2 returning B0 in the new window");
+  expect_fwd(f, 0, 0, 1, "M2 returning B0 a forward duplicate");
+  expect_host(f, 0, 1, "M2 returning B0 a host duplicate");
+  f = frame(0, m, 16'd0);
+  one(f);
+  expect_fwd(f, 0, 0, 1, "M2 returning A0 a forward duplicate");
+  check_counters();
+endtask
+
+// M3: the limit of the restart rules. Port B's copies of a new stream fall a
+// window behind port A's, open the trial again and are delivered twice.
+task automatic t_model_m3();
+  logic [47:0] m;
+  frame_c      fa;
+  frame_c      fb;
+  frame_c      late[$];
+  longint      out_of_window;
+  m = 48'h0200_0000_0D03;
+  old_stream(m, 30);
+  for (int s = 0; s < 5; s++) begin
+    send_pair(m, 16'(s), 2, fa, fb);
+    drain();
+    check(fa.deliver ^ fb.deliver, $sformatf("M3 %0d delivered once", s));
+  end
+  for (int s = 5; s <= 70; s++) begin
+    fa = frame(0, m, 16'(s));
+    send(fa);
+  end
+  drain();
+  expect_row(fa, ROW_C5, "M3 A70 moves the trial");
+  out_of_window = model.count[C_OOW];
+  for (int s = 5; s <= 70; s++) begin
+    fb = frame(1, m, 16'(s));
+    send(fb);
+    late.push_back(fb);
+  end
+  drain();
+  foreach (late[k]) begin
+    expect_row(late[k], ROW_C5, $sformatf("M3 B%0d behind the trial", k + 5));
+    expect_fwd(late[k], 1, 0, 0, $sformatf("M3 B%0d forwarded to A once", k + 5));
+    expect_host(late[k], 1, 0, $sformatf("M3 B%0d delivered a second time", k + 5));
+  end
+  check(model.count[C_OOW] - out_of_window == 66, "M3 port B's late copies counted out of window");
+  check_counters();
+endtask
+
+// M4: bad frames whose header moved ahead, then the good frames they name
+task automatic t_model_m4();
+  logic [47:0] m;
+  frame_c      fa;
+  frame_c      fb;
+  frame_c      bad;
+  m = 48'h0200_0000_0D04;
+  send_pair(m, 16'd1000, 0, fa, fb);
+  drain();
+  bad = frame(0, m, 16'd1003);
+  bad.good = 0;
+  one(bad);
+  expect_host(bad, 0, 0, "M4 bad 1,003 not delivered");
+  bad = frame(0, m, 16'(1003 ^ 16'h4000));
+  bad.good = 0;
+  one(bad);
+  expect_host(bad, 0, 0, "M4 bad 1,003 with bit 14 flipped not delivered");
+  for (int s = 1001; s <= 1003; s++) begin
+    send_pair(m, 16'(s), 0, fa, fb);
+    drain();
+    check(fa.row == ROW_C4 || fb.row == ROW_C4, $sformatf("M4 %0d moves the base", s));
+    expect_fwd(fa, 1, 0, 0, $sformatf("M4 A%0d forwarded", s));
+    expect_fwd(fb, 1, 0, 0, $sformatf("M4 B%0d forwarded", s));
+    check((fa.deliver ^ fb.deliver) && (fa.host_dup ^ fb.host_dup),
+          $sformatf("M4 %0d delivered once", s));
+  end
+  for (int s = 1001; s <= 1003; s++) begin
+    fa = frame(0, m, 16'(s));
+    one(fa);
+    expect_fwd(fa, 0, 0, 1, $sformatf("M4 returning A%0d not forwarded again", s));
+  end
+  check_counters();
+endtask
+
+// M5: a copy that the ring could not store, then a refused copy
+task automatic t_model_m5();
+  logic [47:0] m;
+  frame_c      fa;
+  frame_c      fb;
+  m = 48'h0200_0000_0D05;
+  send_pair(m, 16'd9, 0, fa, fb);
+  drain();
+  fa = frame(0, m, 16'd10);
+  fa.stored = 0;
+  one(fa);
+  expect_fwd(fa, 1, 0, 0, "M5 A10 forwarded");
+  expect_host(fa, 0, 0, "M5 A10 not stored");
+  fb = frame(1, m, 16'd10);
+  one(fb);
+  expect_fwd(fb, 1, 0, 0, "M5 B10 forwarded");
+  expect_host(fb, 1, 0, "M5 B10 delivered");
+  fa = frame(0, m, 16'd11);
+  fa.admitted = 0;
+  one(fa);
+  expect_fwd(fa, 0, 1, 0, "M5 A11 refused");
+  expect_host(fa, 1, 0, "M5 A11 delivered");
+  fa = frame(0, m, 16'd11);
+  one(fa);
+  expect_fwd(fa, 1, 0, 0, "M5 second A11 forwarded to B");
+  expect_host(fa, 0, 1, "M5 second A11 a host duplicate");
+  check_counters();
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -825,6 +993,11 @@ task automatic run_test(string name);
     "random_aging": t_random(12000, 100, 3000);
     "reset":    t_reset();
     "regs":     t_regs();
+    "model_m1": t_model_m1();
+    "model_m2": t_model_m2();
+    "model_m3": t_model_m3();
+    "model_m4": t_model_m4();
+    "model_m5": t_model_m5();
     default:    fail($sformatf("unknown test %s", name));
   endcase
 endtask
