@@ -153,7 +153,9 @@ module tbr_clk
   always_ff @(posedge i_clk) begin
     if (decode_r) begin
       set_ns_r <= req_wdata_r[NS_W-1:0];
-      for (int k = 0; k < 4; k++) step_off_r[k] <= step_value + WRAP[k];
+      for (int k = 0; k < 4; k++) begin
+        step_off_r[k] <= step_value + WRAP[k] + $signed({25'd0, rate_r.ns});
+      end
     end
   end
 

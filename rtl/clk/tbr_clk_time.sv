@@ -16,7 +16,7 @@ module tbr_clk_time
 
     input rate_t i_rate,
 
-    // step: the nanoseconds stage uses these offsets once, one cycle later
+    // step: offsets with the rate added, used once one cycle later
     input logic                       i_step_go,
     input logic signed [NS_SUM_W-1:0] i_step_off[4],
 
@@ -59,8 +59,8 @@ module tbr_clk_time
   logic signed [NS_SUM_W-1:0] offset_r[4];
   logic signed [NS_SUM_W-1:0] rate_ns;
 
-  // Both sums are formed and the step selects between them, so the step flag
-  // does not reach an adder.
+  // The step offsets arrive with the rate already added, so the step flag
+  // selects between a register and a sum and reaches no adder.
   assign rate_ns = $signed({25'd0, i_rate.ns});
 
   always_ff @(posedge i_clk) begin
@@ -68,7 +68,7 @@ module tbr_clk_time
       for (int k = 0; k < 4; k++) offset_r[k] <= WRAP[k];
     end else begin
       for (int k = 0; k < 4; k++) begin
-        offset_r[k] <= i_step_go ? rate_ns + i_step_off[k] : rate_ns + WRAP[k];
+        offset_r[k] <= i_step_go ? i_step_off[k] : rate_ns + WRAP[k];
       end
     end
   end
