@@ -14,7 +14,7 @@ out=${1:-$root/build/murphi}
 mkdir -p "$out" || exit 1
 
 status=0
-for model in dd_msg dd_pipe; do
+for model in dd_msg dd_pipe hsr_dd_msg hsr_dd_pipe; do
   log="$out/$model.log"
   if ! rumur --output "$out/$model.c" "$here/$model.m" > "$log" 2>&1; then
     echo "FAIL $model: rumur could not translate it, see $log"
