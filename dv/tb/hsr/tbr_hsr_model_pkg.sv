@@ -346,6 +346,29 @@ package tbr_hsr_model_pkg;
     logic [63:0] tseen   [2];
     logic [63:0] thost;
     logic [15:0] tlast;
+
+    function hsr_node copy();
+      hsr_node twin;
+      twin       = new();
+      twin.valid = valid;
+      twin.mac   = mac;
+      twin.last  = last;
+      twin.base  = base;
+      twin.sent  = sent;
+      twin.host  = host;
+      twin.trial = trial;
+      twin.tbase = tbase;
+      twin.tseen = tseen;
+      twin.thost = thost;
+      twin.tlast = tlast;
+      return twin;
+    endfunction
+  endclass
+
+  // the node entry of a MAC as a frame-end access at 'at' left it (null: none)
+  class hsr_node_state;
+    realtime at;
+    hsr_node node;
   endclass
 
   // rows of the frame-end decision
@@ -376,8 +399,8 @@ package tbr_hsr_model_pkg;
 
   // Node table with the placement of two four-way banks and a stash, the
   // header rule of the forwarding verdict and the frame-end rows.
-  //   marked(mac, s, q, T)                header access: s marked in sent window q
-  //   frame_end(mac, s, p, fwd, keep, T)  frame-end access of a good frame, returns deliver
+  //   header(mac, s, p, T, at, verdict, ambiguous)   header access of port p at time 'at'
+  //   frame_end(mac, s, p, fwd, keep, T, at)         frame-end access of a good frame, returns deliver
   //   last_row                            row of the last frame-end decision
   //   counted("NODE_NEW"), ("TABLE_FULL"), ("OUT_OF_WINDOW")
   class hsr_dd_model;
@@ -387,6 +410,13 @@ package tbr_hsr_model_pkg;
     int      forget_ms;
     longint  count[string];
     dd_row_e last_row;
+
+    // Entry of each MAC after each of its frame-end accesses, so that a
+    // header access is judged on the table as the accesses before it left it.
+    // The two accesses of different ports are ordered by their wire times;
+    // closer than order_margin_ns the order is not known.
+    hsr_node_state history[logic [47:0]][$];
+    real           order_margin_ns;
 
     function new();
       reset();
@@ -402,6 +432,8 @@ package tbr_hsr_model_pkg;
       foreach (stash[index]) stash[index] = new();
       forget_ms = FORGET_MS;
       count.delete();
+      history.delete();
+      order_margin_ns = 200.0;
     endfunction
 
     function void bump(string name);
@@ -489,15 +521,57 @@ package tbr_hsr_model_pkg;
       return removed;
     endfunction
 
-    // header access: s marked in the sent window of q
-    function bit marked(logic [47:0] mac, logic [15:0] seq, int q, logic [15:0] now);
-      hsr_node     node;
+    // Header rule on one state of the entry: s in the main window and sent
+    // on q, or behind it in the open trial and seen on p.
+    function bit marked(hsr_node node, logic [15:0] seq, int p, logic [15:0] now);
       logic [15:0] d;
-      node = find(mac);
+      logic [15:0] td;
+      bit          open;
       if (node == null || !live(node, now)) return 0;
       d = node.base - seq;
-      if (d > 16'd63) return 0;
-      return node.sent[q][seq%64];
+      if (d <= 16'd63) return node.sent[1-p][seq%64];
+      td   = node.tbase - seq;
+      open = node.trial && (now - node.tlast) <= 16'(TRIAL_LIFE_MS);
+      return open && td <= 16'd63 && node.tseen[p][seq%64];
+    endfunction
+
+    function void remember(logic [47:0] mac, realtime at, hsr_node node);
+      hsr_node_state state;
+      state      = new();
+      state.at   = at;
+      state.node = node == null ? null : node.copy();
+      history[mac].push_back(state);
+      while (history[mac].size() > 1 && history[mac][1].at < at - 100000.0) begin
+        void'(history[mac].pop_front());
+      end
+    endfunction
+
+    // Header access of port p made at wire time 'at' with table time 'now'.
+    // Every frame-end access of the MAC up to 'at' counts, later ones not.
+    // 'ambiguous' is set when an access within order_margin_ns of 'at' would
+    // change the verdict.
+    function void header(logic [47:0] mac, logic [15:0] seq, int p, logic [15:0] now,
+                         realtime at, output bit verdict, output bit ambiguous);
+      hsr_node_state states[$];
+      hsr_node       earlier;
+      int            last_index;
+      verdict   = 0;
+      ambiguous = 0;
+      if (!history.exists(mac)) return;
+      states     = history[mac];
+      last_index = -1;
+      foreach (states[index]) if (states[index].at <= at) last_index = index;
+      if (last_index >= 0) verdict = marked(states[last_index].node, seq, p, now);
+      foreach (states[index]) begin
+        if (states[index].at < at - order_margin_ns || states[index].at > at + order_margin_ns) begin
+          continue;
+        end
+        earlier = index > 0 ? states[index-1].node : null;
+        if (marked(states[index].node, seq, p, now) != verdict
+            || marked(earlier, seq, p, now) != verdict) begin
+          ambiguous = 1;
+        end
+      end
     endfunction
 
     function void mark(hsr_node node, int q, logic [15:0] seq, bit forwarded);
@@ -507,7 +581,15 @@ package tbr_hsr_model_pkg;
     // Frame-end access of a good tagged frame that is not the node's own.
     // Returns deliver; keep is to_host and stored.
     function bit frame_end(logic [47:0] mac, logic [15:0] seq, int p, bit forwarded, bit keep,
-                           logic [15:0] now);
+                           logic [15:0] now, realtime at);
+      bit deliver;
+      deliver = decide(mac, seq, p, forwarded, keep, now);
+      if (last_row != ROW_N2) remember(mac, at, find(mac));
+      return deliver;
+    endfunction
+
+    function bit decide(logic [47:0] mac, logic [15:0] seq, int p, bit forwarded, bit keep,
+                        logic [15:0] now);
       hsr_node     node;
       hsr_node     place;
       logic [15:0] a;
@@ -563,12 +645,14 @@ package tbr_hsr_model_pkg;
         return deliver;
       end
 
-      // confirm of the trial by the other port
+      // confirm of the trial by the other port: a copy seen on one port
+      // counts as sent on the other
       if (open && td <= 16'd63 && node.tseen[q][position] && quiet) begin
-        deliver    = keep && !node.thost[position];
-        node.base  = node.tbase;
-        node.host  = node.thost;
-        node.sent  = '{64'h0, 64'h0};
+        deliver      = keep && !node.thost[position];
+        node.base    = node.tbase;
+        node.host    = node.thost;
+        node.sent[0] = node.tseen[1];
+        node.sent[1] = node.tseen[0];
         mark(node, q, seq, forwarded);
         if (deliver) node.host[position] = 1'b1;
         node.trial = 0;
@@ -975,8 +1059,14 @@ package tbr_hsr_model_pkg;
       candidate = view.has_tag && !view.own_src(settings) && !view.own_dst(settings);
       forward   = 0;
       if (candidate) begin
-        dup      = dd.marked(view.src, view.seq, q,
-                             16'(clock.ms_at(item.t_sfd + (view.vlan ? 22 : 18) * BYTE_NS)));
+        bit      unsure;
+        realtime header_at;
+        header_at = item.t_sfd + (view.vlan ? 22 : 18) * BYTE_NS;
+        dd.header(view.src, view.seq, p, 16'(clock.ms_at(header_at)), header_at, dup, unsure);
+        if (unsure) begin
+          fail($sformatf("stimulus: the header of %s is within %0.0f ns of a frame end that changes its verdict",
+                         what, dd.order_margin_ns));
+        end
         admitted = settings.fwd_enable && port_up[q];
         if (dup) bump("FWD_DUP", p);
         else if (!admitted) bump("NOT_ADMITTED", p);
@@ -996,7 +1086,7 @@ package tbr_hsr_model_pkg;
       end
       deliver = good && to_host && kept;
       if (good && access) begin
-        deliver  = dd.frame_end(view.src, view.seq, p, forward, to_host && kept, now);
+        deliver  = dd.frame_end(view.src, view.seq, p, forward, to_host && kept, now, item.t_end);
         last_row = dd.last_row;
         rows_log.push_back(last_row);
         if (to_host && kept && !deliver) begin
