@@ -583,6 +583,160 @@ module tbr_hsr_fwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       verdict_r.valid && verdict_r.forward && skip_r == '0 |-> admitted_r);
 
+  // ---------------------------------------------------------------------------
+  // Every frame against the frame rules (proof hsr_fwd_order)
+  // ---------------------------------------------------------------------------
+
+  // The checker follows each received frame by the rules of the frame ends,
+  // keeps the frames released whole in order, and notes for every entry the
+  // frame, the place and the word it must leave as. Port Q must then take
+  // exactly those frames, in order, whole and as received.
+  localparam int unsigned SERIAL_W = 16;
+
+  typedef enum logic [1:0] {
+    SPEC_NONE,
+    SPEC_STAGED,
+    SPEC_RELEASED
+  } spec_e;
+
+  spec_e                    spec_cur_r;
+  logic      [SERIAL_W-1:0] spec_serial_r;
+  logic      [WCOUNT_W-1:0] spec_words_r;
+  logic      [SERIAL_W-1:0] spec_whole_q         [DEPTH];
+  logic      [   PTR_W-1:0] spec_whole_head_r;
+  logic      [   PTR_W-1:0] spec_whole_tail_r;
+  logic                     spec_taking_r;
+  logic      [SERIAL_W-1:0] spec_taking_serial_r;
+  logic      [WCOUNT_W-1:0] spec_taking_index_r;
+  logic      [SERIAL_W-1:0] entry_serial         [DEPTH];
+  logic      [WCOUNT_W-1:0] entry_index          [DEPTH];
+  hsr_word_t                entry_word           [DEPTH];
+
+  logic                     spec_whole_any;
+  logic                     spec_next_valid;
+  logic      [SERIAL_W-1:0] spec_next_serial;
+  logic      [SERIAL_W-1:0] head_serial;
+  logic      [WCOUNT_W-1:0] head_index;
+  hsr_word_t                head_word;
+  spec_e                    spec_after_verdict;
+  logic                     spec_held;
+  logic                     spec_cut;
+  logic                     spec_end;
+  logic                     spec_started;
+  logic                     spec_whole_end;
+
+  assign spec_whole_any = (spec_whole_tail_r != spec_whole_head_r);
+  assign spec_next_valid = spec_whole_any || (spec_cur_r == SPEC_RELEASED);
+  assign spec_next_serial = spec_whole_any ? spec_whole_q[spec_whole_head_r[ADDR_W-1:0]] :
+                                             spec_serial_r;
+  assign head_serial = entry_serial[head_r[ADDR_W-1:0]];
+  assign head_index = entry_index[head_r[ADDR_W-1:0]];
+  assign head_word = entry_word[head_r[ADDR_W-1:0]];
+
+  // the verdict first, then the word; the transfer of this cycle counts
+  always_comb begin
+    spec_after_verdict = spec_cur_r;
+    if ((spec_cur_r == SPEC_STAGED) && verdict_r.valid && (skip_r == '0) && !w_sof) begin
+      spec_after_verdict = verdict_r.forward ? SPEC_RELEASED : SPEC_NONE;
+    end
+  end
+
+  assign spec_held = w_valid && !w_sof && !flush && (spec_after_verdict != SPEC_NONE);
+  assign spec_cut = spec_held && (spec_words_r == WCOUNT_W'(FRAME_WORDS));
+  assign spec_end = spec_held && (spec_cut || w_eof);
+  assign spec_started   = (spec_taking_r && (spec_taking_serial_r == spec_serial_r)) ||
+                          (pop_sof && (head_serial == spec_serial_r));
+  assign spec_whole_end = spec_end && (spec_after_verdict == SPEC_RELEASED) &&
+                          (spec_started || (!spec_cut && !bad));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spec_cur_r        <= SPEC_NONE;
+      spec_serial_r     <= '0;
+      spec_words_r      <= '0;
+      spec_whole_head_r <= '0;
+      spec_whole_tail_r <= '0;
+      spec_taking_r     <= 1'b0;
+    end else begin
+      // port Q
+      if (pop_sof) begin
+        spec_taking_serial_r <= head_serial;
+        spec_taking_index_r  <= WCOUNT_W'(1);
+      end else if (pop) begin
+        spec_taking_index_r <= spec_taking_index_r + 1'b1;
+      end
+      if (pop) spec_taking_r <= !out_word_r.eof;
+      if (pop_eof && spec_whole_any) spec_whole_head_r <= spec_whole_head_r + 1'b1;
+
+      // the frame being received
+      if (w_sof) begin
+        spec_cur_r    <= (admit && !w_eof) ? SPEC_STAGED : SPEC_NONE;
+        spec_serial_r <= spec_serial_r + 1'b1;
+        spec_words_r  <= WCOUNT_W'(1);
+      end else if (spec_end) begin
+        spec_cur_r <= SPEC_NONE;
+      end else begin
+        spec_cur_r <= spec_after_verdict;
+        if (spec_held) spec_words_r <= spec_words_r + 1'b1;
+      end
+      if (spec_whole_end) begin
+        spec_whole_q[spec_whole_tail_r[ADDR_W-1:0]] <= spec_serial_r;
+        spec_whole_tail_r <= spec_whole_tail_r + 1'b1;
+      end
+
+      // a flush drops every frame after this cycle's transfer
+      if (flush) begin
+        spec_cur_r        <= SPEC_NONE;
+        spec_taking_r     <= 1'b0;
+        spec_whole_head_r <= '0;
+        spec_whole_tail_r <= '0;
+      end
+    end
+  end
+
+  // each entry as it must leave: the word received, stomped at a bad end, or
+  // the closing word of a cut
+  always_ff @(posedge i_clk) begin
+    if (admit && !w_eof) begin
+      entry_serial[wr_ptr_r[ADDR_W-1:0]] <= spec_serial_r + 1'b1;
+      entry_index[wr_ptr_r[ADDR_W-1:0]] <= '0;
+      entry_word[wr_ptr_r[ADDR_W-1:0]] <= '{
+          sof: 1'b1,
+          eof: 1'b0,
+          nbytes: word_r.nbytes,
+          stomp: 1'b0,
+          data: word_r.data
+      };
+    end else if (spec_held) begin
+      entry_serial[wr_ptr_r[ADDR_W-1:0]] <= spec_serial_r;
+      entry_index[wr_ptr_r[ADDR_W-1:0]] <= spec_words_r;
+      entry_word[wr_ptr_r[ADDR_W-1:0]] <= spec_cut ? CLOSING_WORD : '{
+          sof: 1'b0,
+          eof: word_r.eof,
+          nbytes: word_r.nbytes,
+          stomp: word_r.eof && bad,
+          data: word_r.data
+      };
+    end
+  end
+
+  // an offered word is the next word of the frame being taken, or the sof
+  // word of the oldest frame released and not yet taken
+  a_spec_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> (o_word == head_word) &&
+      (spec_taking_r ? ((head_serial == spec_taking_serial_r) &&
+                        (head_index == spec_taking_index_r)) :
+                       (spec_next_valid && (head_serial == spec_next_serial) &&
+                        (head_index == '0))));
+
+  a_spec_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spec_next_valid |-> o_queued);
+
+  a_spec_end_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_end_valid |-> o_end_forwarded == (spec_whole_end && !spec_cut && !bad));
+
   initial begin
     assert (FRAME_BYTES % 4 == 0 && DEPTH == 2 ** ADDR_W && DEPTH >= 2 * ENTRY_MAX)
     else $error("tbr_hsr_fwd: FRAME_BYTES %0d or DEPTH %0d out of range", FRAME_BYTES, DEPTH);
