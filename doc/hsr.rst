@@ -19,7 +19,8 @@ This document specifies what is seen at the node's ports and registers. The
 sections of each unit, with the interfaces between units, are in
 ``doc/hsr/``: ``parse.rst``, ``dd.rst``, ``fwd.rst``, ``tx.rst``,
 ``host_tx.rst``, ``host_rx.rst`` and ``regs.rst``. The duplicate-discard
-models are described in ``doc/hsr/dd_model.rst``.
+models are described in ``doc/hsr/dd_model.rst`` and the proofs in
+``doc/hsr/formal.rst``.
 
 Ports
 =====
