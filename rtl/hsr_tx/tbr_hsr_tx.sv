@@ -357,10 +357,7 @@ module tbr_hsr_tx
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ahead_r    <= 1'b0;
-      turn_fwd_r <= 1'b0;
-    end else if (flush) begin
+    if (!i_rst_n || flush) begin
       ahead_r    <= 1'b0;
       turn_fwd_r <= 1'b0;
     end else if (choose) begin
@@ -382,10 +379,7 @@ module tbr_hsr_tx
   assign pick_desc = (pick == SRC_EXP) ? exp_desc_r : nrm_desc_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      src_r    <= SRC_NONE;
-      ts_req_r <= 1'b0;
-    end else if (flush) begin
+    if (!i_rst_n || flush) begin
       src_r    <= SRC_NONE;
       ts_req_r <= 1'b0;
     end else if (choose) begin
