@@ -973,6 +973,55 @@ task automatic t_model_m5();
 endtask
 
 // ===========================================================================
+// Placement by set fill
+// ===========================================================================
+
+// Four nodes share a set of bank 0 and each has an empty set of its own in
+// bank 1, so the emptier set puts the last three in bank 1. A fifth node on
+// the same bank 0 set, whose bank 1 set is full, then still finds a way in
+// bank 0 and takes no stash entry, which STASH_USED shows.
+task automatic t_placement();
+  tb_dd_pkg::mac_maker maker;
+  frame_c              fa;
+  frame_c              fb;
+  logic        [47:0]  m;
+  maker = new();
+
+  // sets 30 of bank 0 and 40 of bank 1 full, then set 41 of bank 1 full
+  for (int k = 0; k < 8; k++) begin
+    send_pair(maker.make(32'h0200_0800 + 32'(k), 8'h30, 8'h40), 16'd1, 0, fa, fb);
+    drain();
+    check(fa.deliver ^ fb.deliver, $sformatf("filler %0d delivered once", k));
+  end
+  for (int k = 0; k < 4; k++) begin
+    m = maker.make(32'h0200_0900 + 32'(k), 8'h30, 8'h41);
+    send_pair(m, 16'd1, 0, fa, fb);
+    drain();
+    check(model.nodes[m].bank == 1, $sformatf("set 41 filler %0d in bank %0d", k,
+                                              model.nodes[m].bank));
+  end
+  check_counters();
+
+  // four nodes on set 31 of bank 0, each with an empty set in bank 1
+  for (int k = 0; k < 4; k++) begin
+    m = maker.make(32'h0200_0A00 + 32'(k), 8'h31, 8'(8'h50 + k));
+    send_pair(m, 16'd1, 0, fa, fb);
+    drain();
+    check(model.nodes[m].bank == ((k == 0) ? 0 : 1), $sformatf(
+          "spread node %0d in bank %0d", k, model.nodes[m].bank));
+  end
+
+  // set 31 of bank 0 has three free ways, set 41 of bank 1 none
+  m = maker.make(32'h0200_0B00, 8'h31, 8'h41);
+  send_pair(m, 16'd1, 0, fa, fb);
+  drain();
+  check(model.nodes[m].bank == 0, $sformatf("last node in bank %0d", model.nodes[m].bank));
+  check(fa.deliver ^ fb.deliver, "last node delivered once");
+  check(model.stash_used() == 0, "stimulus: no stash entry in use");
+  check_counters();
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -985,6 +1034,7 @@ task automatic run_test(string name);
     "restart":  t_restart();
     "aging":    t_aging();
     "collide":  t_collide();
+    "placement": t_placement();
     "skew":     t_skew();
     "stored":   t_stored();
     "sweep_meet": t_sweep_meet();

@@ -106,12 +106,13 @@ module tb_hsr_fwd;
   int ifg_max;
   int candidate_pct;
   int marked_pct;
-  int ready_mode;  // 0 always, 1 random, 2 long stalls, 3 buffer filling rounds
+  int ready_mode;  // 0 always, 1 random, 2 long stalls, 3 buffer filling rounds, 4 eof at flush
   int ready_pct;
   int down_per_mille;  // chance per frame of an egress-down spell
   int down_max;
   int disable_pct;
   int reset_every;
+  bit idle_junk;  // words with valid low carry random fields
 
   // ===========================================================================
   // Frame driver
@@ -138,6 +139,7 @@ module tb_hsr_fwd;
   int             resets_done;
   int             down_left;
   int             stall_left;
+  int             eof_step;
   bit             fill_round_oversize;
   int             fill_rounds;
   bit             run;
@@ -228,6 +230,19 @@ module tb_hsr_fwd;
     return $urandom_range(gap_max, gap_min);
   endfunction
 
+  // a word with valid low, all zero unless the test asks for random fields
+  function automatic rx_word_t idle_word();
+    rx_word_t w;
+    w = '0;
+    if (idle_junk) begin
+      w.sof    = 1'($urandom);
+      w.eof    = 1'($urandom);
+      w.nbytes = 3'($urandom);
+      w.data   = $urandom();
+    end
+    return w;
+  endfunction
+
   // ===========================================================================
   // Stimulus, on the falling edge
   // ===========================================================================
@@ -243,7 +258,7 @@ module tb_hsr_fwd;
   end
 
   task automatic drive_cycle();
-    word      <= '0;
+    word      <= idle_word();
     frame_end <= '0;
     verdict   <= '0;
 
@@ -303,7 +318,14 @@ module tb_hsr_fwd;
       end
     end
 
-    // egress up and down
+    // egress up and down; in reader mode 4 the egress goes down while an eof
+    // word waits on the output, which the reader takes one cycle later
+    if (ready_mode == 4 && eof_step == 0 && down_left == 0 && valid && out_word.eof) begin
+      if ($urandom_range(3) == 0) begin
+        eof_step  = 2;
+        down_left = $urandom_range(down_max, 1);
+      end
+    end
     if (down_left > 0) begin
       down_left--;
       egress_up <= 1'b0;
@@ -329,6 +351,17 @@ module tb_hsr_fwd;
         end else begin
           ready <= $urandom_range(99) < ready_pct;
           if ($urandom_range(999) == 0) stall_left = $urandom_range(6000, 500);
+        end
+      end
+      4: begin
+        if (eof_step == 2) begin
+          ready <= 1'b0;
+          eof_step = 1;
+        end else if (eof_step == 1) begin
+          ready <= 1'b1;
+          eof_step = 0;
+        end else begin
+          ready <= $urandom_range(99) < ready_pct;
         end
       end
       default: begin
@@ -373,13 +406,18 @@ module tb_hsr_fwd;
   int               dropped_pulses;
   int               oversize_pulses;
   int               not_admitted_pulses;
+  int               flush_eof_pops;
+  int               drop_pops;
+  int               junk_sof_resets;
 
   task automatic sample_cycle();
     bit               pop;
+    int               dropped_before;
     hsr_fwd_verdict_t v;
     mframe            h;
 
     if (!rst_n) begin
+      if (reset_left == 0 && !word.valid && word.sof) junk_sof_resets++;
       model.reset();
       prev_word      = '0;
       prev_end_valid = 1'b0;
@@ -431,7 +469,13 @@ module tb_hsr_fwd;
 
     // action cycle
     pop = valid && ready;
+    if (pop && !prev_up && out_word.eof) flush_eof_pops++;
+    dropped_before = model.n_discarded + model.n_bad_dropped + model.n_late_end +
+        model.n_cut_dropped;
     model.action(prev_word, prev_status, prev_verdict, prev_up, prev_enable, pop, cycle - 1);
+    if (pop && prev_up && (model.n_discarded + model.n_bad_dropped + model.n_late_end +
+                           model.n_cut_dropped) > dropped_before)
+      drop_pops++;
     if (model.released_empty) begin
       release_cycle_q.delete();
       release_cycle_q.push_back(cycle - 1);
@@ -495,6 +539,7 @@ module tb_hsr_fwd;
     down_max       = 300;
     disable_pct    = 0;
     reset_every    = 0;
+    idle_junk      = 1'b0;
   endtask
 
   task automatic configure(string name);
@@ -550,6 +595,34 @@ module tb_hsr_fwd;
         reset_every  = 6000;
         ready_pct    = 70;
       end
+      "flush_eof": begin
+        frames_total  = 600;
+        len_short_pct = 40;
+        len_long_pct  = 0;
+        len_max_mid   = 400;
+        ifg_max       = 40;
+        ready_mode    = 4;
+        ready_pct     = 70;
+        down_max      = 20;
+      end
+      "drop_pop": begin
+        frames_total  = 800;
+        len_long_pct  = 0;
+        len_max_mid   = 600;
+        bad_pct       = 40;
+        gap_max       = 4;
+        ifg_max       = 40;
+        candidate_pct = 100;
+        marked_pct    = 40;
+        ready_pct     = 20;
+      end
+      "reset_junk": begin
+        frames_total = 800;
+        len_max_mid  = 600;
+        reset_every  = 3000;
+        ready_pct    = 70;
+        idle_junk    = 1'b1;
+      end
       "owed": begin
         frames_total  = 3000;
         len_short_pct = 60;
@@ -587,6 +660,14 @@ module tb_hsr_fwd;
       check(model.n_flush_started > 0 && model.n_flush_frames > 10, "flush cases not seen");
       "reset": check(resets_done > 2, "too few resets");
       "owed": check(model.n_skipped_verdicts > 0 && model.n_late_end > 0, "no late verdict");
+      "flush_eof":
+      check(flush_eof_pops > 20, $sformatf("%0d eof words taken in a flush", flush_eof_pops));
+      "drop_pop":
+      check(drop_pops > 20, $sformatf(
+            "%0d frames dropped or discarded while a word was taken", drop_pops));
+      "reset_junk":
+      check(resets_done > 5 && junk_sof_resets > 2, $sformatf(
+            "%0d resets, %0d with a sof-marked idle word last", resets_done, junk_sof_resets));
       default: ;
     endcase
   endtask
@@ -611,6 +692,7 @@ module tb_hsr_fwd;
     resets_done         = 0;
     down_left           = 0;
     stall_left          = 0;
+    eof_step            = 0;
     last_end_cycle      = -100;
     last_hdr_cycle      = -100;
     next_frame_cycle    = 20;
@@ -629,6 +711,9 @@ module tb_hsr_fwd;
     dropped_pulses      = 0;
     oversize_pulses     = 0;
     not_admitted_pulses = 0;
+    flush_eof_pops      = 0;
+    drop_pops           = 0;
+    junk_sof_resets     = 0;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     configure(test_name);
@@ -675,6 +760,10 @@ module tb_hsr_fwd;
           lat_count
       );
     $display("MEASURE hsr_fwd_resets %0d", resets_done);
+    if (test_name inside {"flush_eof", "drop_pop", "reset_junk"})
+      $display(
+          "MEASURE hsr_fwd_edge_cases %0d/%0d/%0d", flush_eof_pops, drop_pops, junk_sof_resets
+      );
     if (ready_mode == 3 || test_name == "oversize")
       $display("MEASURE hsr_fwd_oversize_sof_fill %0d..%0d", oversize_fill_min, oversize_fill_max);
 

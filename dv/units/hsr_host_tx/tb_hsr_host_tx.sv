@@ -30,6 +30,7 @@ module tb_hsr_host_tx;
   localparam int WORD_GAP_STEADY = 4;
   localparam int BEAT_GAP = 2;
   localparam int ADMIT_TO_BEAT_MAX = 2;
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
 
   localparam string CLASS_NAME[CLASS_COUNT] = '{"normal", "express"};
   localparam string PORT_NAME[PORT_COUNT] = '{"A", "B"};
@@ -190,6 +191,19 @@ module tb_hsr_host_tx;
   int                 word_gap_peak;
   int                 beat_gap_peak;
   int                 first_after_reset;
+
+  // The stimulus waits for tready without a bound, so a stream that never
+  // resumes ends here. A test can set a tighter bound with +watchdog=N.
+  longint             watchdog_cycles;
+
+  initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = WATCHDOG_CYCLES;
+    #1;
+    forever begin
+      @(posedge clk);
+      if (cycle > watchdog_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
 
   function automatic void fail(string msg);
     errors++;
@@ -807,6 +821,48 @@ module tb_hsr_host_tx;
     drain(20000);
   endtask
 
+  // Frames stored while both ports hold stay in the buffers after port A has
+  // sent them, and leave once port B has; then port B holds alone while the
+  // host sends more frames than the sequence distance allows.
+  task automatic test_release();
+    bit aborted;
+    int words[CLASS_COUNT];
+    words     = '{0, 0};
+    ready_pct = '{0, 0};
+    for (int n = 0; n < 20; n++) begin
+      drive_frame(100 + 4 * n, (n % 3) == 0, 0, 1'b0, aborted);
+      if ((n % 3) == 0) words[CLASS_EXP] += 25 + n;
+      else words[CLASS_NRM] += 25 + n;
+    end
+    repeat (100) @(negedge clk);
+    check(held_frames == 20, $sformatf("stimulus: %0d frames held, expected 20", held_frames));
+    check(int'(nrm_fill) == words[CLASS_NRM] && int'(exp_fill) == words[CLASS_EXP], $sformatf(
+          "fill %0d and %0d with both ports held, expected %0d and %0d",
+          nrm_fill,
+          exp_fill,
+          words[CLASS_NRM],
+          words[CLASS_EXP]
+          ));
+    ready_pct[0] = 100;
+    repeat (3000) @(negedge clk);
+    check(int'(unsent) == 20, $sformatf("o_unsent %0d once port A has sent, expected 20", unsent));
+    check(int'(nrm_fill) == words[CLASS_NRM] && int'(exp_fill) == words[CLASS_EXP],
+          "a frame left its buffer before port B sent it");
+    ready_pct[1] = 100;
+    drain(20000);
+
+    ready_pct = '{100, 0};
+    fork
+      for (int n = 0; n < 60; n++) drive_frame(FRAME_MIN + n, (n % 4) == 0, 0, 1'b0, aborted);
+      begin
+        repeat (4000) @(negedge clk);
+        check(int'(unsent) == UNSENT_LIMIT, $sformatf("o_unsent %0d while port B held", unsent));
+        ready_pct[1] = 100;
+      end
+    join
+    drain(20000);
+  endtask
+
   task automatic test_reset();
     ready_pct = '{80, 50};
     repeat (4) begin
@@ -900,6 +956,7 @@ module tb_hsr_host_tx;
       "portdown": test_portdown();
       "holdoff":  test_holdoff();
       "reset":    test_reset();
+      "release":  test_release();
       "drop":     test_drop();
       "express":  test_express();
       default:    fail($sformatf("unknown test %s", test));

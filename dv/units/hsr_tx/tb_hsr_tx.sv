@@ -1026,6 +1026,60 @@ module tb_hsr_tx;
     wait_idle();
   endtask
 
+  // the port enable taken away on an idle port and in the middle of a
+  // forwarded frame
+  task automatic test_enable();
+    frame_c f;
+    int     bursts_before;
+    add(new_frame(SRC_NRM, 60, 1'b0));
+    expect_local++;
+    wait_idle();
+
+    // idle port: down from the cycle after the enable falls
+    @(posedge clk);
+    enable <= 1'b0;
+    @(posedge clk);
+    #(0.1);
+    check(up === 1'b0, "port still up in the cycle after the enable fell");
+    bursts_before = bursts_seen;
+    repeat (600) begin
+      @(posedge clk);
+      #(0.1);
+      check(up === 1'b0, "port up while disabled");
+    end
+    check(bursts_seen == bursts_before && !mon_in_burst, "a burst while disabled");
+    enable <= 1'b1;
+    wait_up();
+    add(new_frame(SRC_EXP, 80, 1'b0));
+    add(new_fwd(120));
+    add(new_frame(SRC_NRM, 90, 1'b1));
+    expect_local += 2;
+    expect_fwd++;
+    wait_idle();
+
+    // forwarded frame cut by the enable
+    f = new_fwd(1000);
+    add(f);
+    expect_fwd++;
+    wait_bytes(300);
+    expect_cut = 1'b1;
+    @(posedge clk);
+    enable <= 1'b0;
+    @(posedge clk);
+    #(0.1);
+    check(up === 1'b0, "port still up in the cycle after the enable fell in a frame");
+    repeat (3) @(posedge clk);
+    enable <= 1'b1;
+    while (mon_in_burst) @(posedge tx_clk);
+    checks++;
+    wait_up();
+    add(new_frame(SRC_NRM, 100, 1'b0));
+    add(new_fwd(100));
+    expect_local++;
+    expect_fwd++;
+    wait_idle();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1070,6 +1124,7 @@ module tb_hsr_tx;
       "order":  test_order();
       "stomp":  test_stomp();
       "reset":  test_reset();
+      "enable": test_enable();
       default:  check(1'b0, {"unknown test ", test_name});
     endcase
     wait_idle();
