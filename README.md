@@ -11,6 +11,10 @@ This is release 1.0. Every feature of the requirements is built and tested at
 the top level. The results below name the make target that measured each
 figure, and what is not met stands under Known issues.
 
+The repository also holds the first companion block, the HSR ring node
+`tbr_hsr`, usable without `tbr_prp` and built from the same receive port,
+clock, wrappers, host ring and transmit MAC (section HSR ring node).
+
 ```
  GMII RX A --> tbr_gmii_rx --+--> tbr_classify --+--> tbr_gsub -----> o_sub_data, o_sub_quality
  GMII RX B --> tbr_gmii_rx --+                   |
@@ -173,10 +177,17 @@ figures in `pnr/summary.rst` (`make pnr-summary`). Both use the ASAP7
 libraries at 1,739 ps core (575 MHz) and 8,000 ps GMII (125 MHz). A run
 passes only with no negative endpoint at the stated clocks.
 
-`make synth` of the whole top at d46cd35 passes with no negative endpoint,
-worst slack 2.2 ps at the slow corner, 474,965 cells, 137,804 µm², with 8
-fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64 macros. Every
-unit passes alone (`make synth-<unit>`, worst slack 44.7 ps in `tbr_gsub`).
+`make synth` of the whole top at 38db365 passes with no negative endpoint,
+worst slack 31.9 ps at the slow corner (a transmit counter), 473,497 cells,
+137,798 µm², with 8 fakeram7_2048x39, 6 fakeram_256x64 and 132
+fakeregfile_128x64 macros. The walker input buffer's count, the worst path
+of the previous release at 2.2 ps, is now formed from the buffer's pointers.
+Every unit passes alone (`make synth-<unit>`, worst slack 7.6 ps in
+`tbr_gsub` on the walker state, run at 1db9008 with the RTL of this release's
+supervision counters). The layout figures below are those of the previous
+release's RTL; the changes since (the walker count, the clock unit's step
+offsets and nanoseconds adders, the ring's fit bit, the register findings)
+have not been laid out.
 
 The whole top is laid out unit by unit. The table gives each layout's size,
 standard cells and area, its worst setup and hold slack at the slow (WC) and
@@ -207,6 +218,115 @@ its own clock in the stated power-up order, also with the GMII clocks
 starting 200 ns late, it leaves reset with every control output known
 (`make gate-xreset`).
 
+## HSR ring node
+
+`tbr_hsr` is a doubly attached HSR node in mode H for the same IED SoC. Two
+1 Gb/s GMII ring ports forward each other's frames by cut-through once the HSR
+tag has arrived and duplicate discard has answered, frames for the node
+reach the host once per source and sequence number with the tag and FCS
+removed, and host frames leave on both ports with one tag and sequence
+number. The specification is `doc/hsr.rst` with the unit sections in
+`doc/hsr/`; the register header is `include/tbr_hsr_regs.h`, generated from
+`rtl/hsr_regs/tbr_hsr_regs_map.csv` by `dv/scripts/gen_regs.py`.
+
+```
+ GMII RX A --> tbr_gmii_rx --> tbr_hsr_parse --+--header, end--> tbr_hsr_dd --verdicts--+
+ GMII RX B --> tbr_gmii_rx --> tbr_hsr_parse --+                                         |
+   port A words --> tbr_hsr_fwd (A to B) --> tbr_hsr_tx (B) --> GMII TX B                 |
+   port B words --> tbr_hsr_fwd (B to A) --> tbr_hsr_tx (A) --> GMII TX A                 |
+   both ports   --> tbr_hsr_host receive rings (tag and FCS removed) <--------------------+
+                    --> AXI4-Stream RX
+ AXI4-Stream TX --> tbr_hsr_host transmit buffers (one sequence) --> tbr_hsr_tx (A), (B)
+ tbr_clk: PTP time and ticks        AXI4-Lite --> tbr_hsr_regs --> settings, windows 1 and 2
+```
+
+### Features
+
+Every unit is at full size, wired into `tbr_hsr` and tested there:
+
+- Frame rules of mode H with and without a VLAN tag: own unicast, other
+  unicast, broadcast, multicast through a 64-bit hash filter, the node's own
+  frames removed, untagged frames delivered unfiltered and flagged, LSDU size
+  check, port and forwarding enables.
+- Duplicate discard for 1,024 nodes in two four-way banks with independent
+  hashes and a 16-entry stash, 498-bit entries with one base and windows sent
+  on A, sent on B and delivered to the host, the restart rules of `tbr_dd` for
+  the host window, aging with a sweep, a read-only header access and a
+  frame-end access that writes only for a good frame, both verdicts a fixed
+  20 cycles after the request, the table in sixteen one-port
+  fakeram7_256x256 macros.
+- One forward path per direction with an 8 KiB one-port buffer, admission
+  with room for a maximum frame, cut-through from the verdict, the writer
+  stopping at 1,536 bytes, stomp with TX_ER of a bad or cut frame that has
+  started, drop of one that has not, flush when the egress goes down.
+- Transmit per port with the choice at preamble start (an express frame
+  first but at most one ahead of a waiting forwarded frame, then forwarded
+  and normal in turn), tag insertion with LanId and LSDU size, padding, FCS,
+  FCS pass-through of forwarded frames, egress stamps into a 16-entry FIFO,
+  and a port down when disabled, in transmit reset or with its clock
+  stopped. The transmit MAC is `tbr_tx_mac` with raw and stomped frames as
+  parameters.
+- Host transmit into an express (4 KiB) and a normal (12 KiB) buffer shared
+  by both ports, one 16-bit sequence per frame, size drops, and the stream
+  held off while the buffer lacks room for a maximum frame or the oldest
+  frame not yet sent on every up port is 32 or more sequence numbers behind.
+- Host receive on the two 16 KiB rings of `tbr_regs_ring`, with the tag
+  removed on the fly, a header with port, stamp, sequence, path and flags,
+  commit order across both rings and AXI4-Stream RX with backpressure.
+- AXI4-Lite registers in three windows (node, `tbr_clk`, duplicate discard),
+  one response rule for the whole map, 32-bit counters per port that keep an
+  event meeting their clear, and an interrupt.
+
+### Use
+
+`make ci` covers the node too: `lint` and `elab` run on `rtl/tbr_hsr.f` with
+top `tbr_hsr`, `test` runs the unit tests of `dv/units/hsr_*`, the node tests
+of `dv/tb/hsr/` and the three-node ring tests of `dv/tb/hsr_ring/`, and
+`check_pcaps.py` decodes every transmitted frame with tshark's HSR dissector.
+`make model` runs the node's Murphi models (`dv/murphi/hsr_dd_msg.m`,
+`hsr_dd_pipe.m`, described in `doc/hsr/dd_model.rst`). `make synth-hsr`
+synthesizes the node with `syn/tbr_hsr.sdc`, and `make synth-hsr_<unit>` one
+unit.
+
+### Measured results
+
+The targets are those of the node's plan in `doc/hsr.rst`. Each result is
+printed by `make test` in the test named.
+
+| Target | Bound | Measured | Test |
+| --- | --- | --- | --- |
+| SFD in to SFD out of a forwarded frame, idle egress, untagged | 500 ns | 304.2 ns | `hsr_fwd_latency` (303.1 ns at ±100 ppm in `hsr_fwd_latency_ppm`) |
+| the same, VLAN-tagged | 500 ns | 335.8 ns | `hsr_fwd_latency` |
+| 64-byte frames at the minimum gap, both directions, clocks 200 ppm apart | no loss within the stated burst | 3,000 frames each way, none lost, forwarded at 0.99980 of the ingress rate | `hsr_line_rate` |
+| last host beat to SFD on both ports | 500 ns | 102.1 ns (A), 101.9 ns (B) | `hsr_host_latency` |
+| ingress stamp against the exact SFD time | ±4 ns | 1.084 ns | `hsr_stamps` |
+| egress stamp against the exact SFD time | ±4 ns | 1.335 ns | `hsr_host_tx` (1.035 ns in `hsr_stamps`) |
+| forwarded frame's wait behind express frames | frame on the wire, one express and one normal frame | within the bound, least margin 24.0 ns | `hsr_express_burst` |
+| copies of a local frame apart at a receiver | under 32 sequence numbers | 31 | `hsr_host_burst`, `hsr_host_burst_express` |
+
+The 500,000-frame burst of the plan is not simulated. The random mixed test
+(`hsr_mix_s1` to `hsr_mix_s3`, from random initial state) loads both ports to
+84 to 97 % with host traffic both ways and both AXI4-Stream ports under
+backpressure, and `hsr_ring3_closed` and `hsr_ring3_break` run three nodes in
+a ring.
+
+The checks of the node at this landing, as run by the named targets (the
+full `.ci/run` figures are those of the table above once rerun):
+
+| Check | Result |
+| --- | --- |
+| `make lint`, `make elab` | clean for `tbr_hsr` (Verilator `-Wall`, slang, the elaboration check) |
+| `make test` | every unit, node and ring test of the node passes except `hsr_ring3_stomp_alien`, a listed known issue (last full run of `^hsr`: 107 passed before the mutant tests were added) |
+| `make mutants` | 30 rows of the node (M33 to M62): 28 killed, M54 proved equivalent by eqy through a copy of `dv/mutants/equiv.py` that reads the node's file list, M42 waived as equivalent by reading (the second waiver of the table, with M08) |
+| `make formal` | `hsr_fwd_order` (k-induction 2), `hsr_host_tx_once` (k-induction 1), `hsr_tx_choice` (k-induction 2) and their reach covers (20, 24 and 16 cycles) pass in the CI set; `doc/hsr/formal.rst` gives sizes and times |
+| `make coverage` | the node's tests run in the coverage build; by a run on the RTL of this landing the node's units reach 98.0 to 100 % of lines and 98.6 to 100 % of branches (`hsr_fwd` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
+| `make model` | the four Murphi models pass (`hsr_dd_msg` 43 s, `hsr_dd_pipe` 19 s in the run; `doc/hsr/dd_model.rst`) |
+| `make synth-hsr` | fails by 6.7 ps on the clock unit's nanoseconds loop at 38db365 (Known issues); every unit passes alone |
+
+Layout, equivalence of the node's netlists and the gate-level runs have not
+been run for the node; the proof of duplicate discard at 4 nodes and an
+8-frame window is not yet written.
+
 ## Known issues
 
 No test of `make test` fails. The reset test from an unknown state fails in
@@ -221,13 +341,21 @@ twice or drop it outside the network and node bounds stated in
 | Area | Issue |
 | --- | --- |
 | layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations (best of two settings each: 422 and 389 at 05343e4, spacing, end-of-line and short faults on M4 at macro pin edges; 528 and 2,414 with the same settings on the final RTL), so neither has routed timing, and no routed `tbr_gsub` netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` were laid out at reduced sizes (`pnr/sizes.mk`). |
-| synthesis | `make synth` passes with 2.2 ps to spare, on the walker's input buffer count of `tbr_gsub` behind the walker's pop. Whole-top runs have moved by tens of picoseconds between builds of unchanged units, so the margin is thin. Forming the count from the buffer's pointers would take the pop off that path; it was not done. |
+| synthesis | `make synth-gsub` alone passes with 7.6 ps on the walker state, under the 20 ps that the other units keep; in the whole top the worst endpoint has 31.9 ps. Whole-top runs move by tens of picoseconds between builds of unchanged units. |
 | reset | `gate_xreset_free_order`: when the core leaves reset before a GMII clock has ticked under its own reset, which the stated power-up order forbids, the netlist simulation keeps `tx_en`, `tx_er`, `o_axis_rx_tvalid` and `o_sub_quality` unknown. |
 | receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
 | supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. |
 | duplicate discard | A LAN returning with a backlog during a restart delivers the whole backlog again (review V5). A restart is confirmed only once the node has been quiet for 100 ms, so a node that restarts its numbers without that silence has the frames that fall into its old window discarded until then. A pair delayed on both LANs by more than 100 ms is taken for a restart and delivered again, a backlog that returns more than 80 ms after the node stopped can leave a trial that a later restart confirms, and a restart within 20 ms of the old stream's last out-of-window copy can meet that copy's trial; no test covers these limits. A restart with a LAN skew of 64 frames or more delivers the late LAN's copies again. Raising the forget time can bring back an entry that had expired until the sweep removes it. |
 | proofs | `dd_first` and `dd_once` reach one request per port from their start state. One valid entry per node is assumed in the unit proofs and checked only by a simulation assertion. `tx_stale` holds two queued descriptors per LAN only in the long run, and presets are outside it. The Murphi message model `dd_msg` took 354 s in `make model` under load, over the five-minute aim (233 s alone). |
 | transmit | Two copies of one publication can both wait behind a full-size host frame when t_min is short, so the second waits for the host frame and the first copy; `tx_express_load` allows for it and counts such copies. The worst trip-to-SFD by the units' stated bounds is 390.4 ns of 400 ns. |
-| registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. Window 5 answers reads of write-only registers with SLVERR where the other windows answer OKAY with zero, and supervision counters lose an increment that meets a clearing write; both are specified. There is no global enable or soft reset register. How soon after an SFD the TX_FRAMES counters show it is not specified. |
+| registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. There is no global enable or soft reset register. |
 | coverage | Functions in packages (`tbr_regs_pkg.sv`, `tbr_tx_pkg.sv`) get no line or branch points in Verilator, so their arms are not measured. A case arm that ends in `return` inside a function is not counted either, which is why the publisher's read-back functions assign a result and return once. |
+| HSR ring | A frame whose source MAC is no node of the ring and that arrives with a bad CRC (a bit error in its source address, or a frame of a source that has left the ring or stands behind a RedBox) is started by cut-through and stomped again at every node, and no node takes it as its own, so it goes round without end (`hsr_ring3_stomp_alien`, listed in `dv/known_issues.txt`; review record N2). Marking a bad frame at its end would bring back review finding H1; the fix needs a rule that recognizes a stomped frame on its next pass. |
+| HSR synthesis | `make synth-hsr` fails by 6.7 ps at 38db365 on the `tbr_clk` nanoseconds loop (`frac_carry_r` to `ns_r`) inside the node, with every other endpoint met and every unit passing alone (`syn/summary.rst`). Node runs have moved between -155.6 ps and +80.6 ps as other units changed during this work; the same clock unit passes in the PRP top (+31.9 ps). |
+| HSR forwarding | A frame whose end arrives before its forwarding verdict (words less than three cycles apart, only while a receive FIFO empties a backlog) is dropped and counted. A frame forwarded and then flushed before it is sent still marks the other port's window. A flush cuts a started frame with no end word, and the transmit port closes it. The 500,000-frame line-rate burst of the plan is not simulated (`hsr_line_rate` runs 3,000 frames each way). |
+| HSR host receive | A frame whose start word arrives before the previous frame's host verdict (22 cycles after its end, only with gaps under the standard minimum) is dropped whole. |
+| HSR duplicate discard | The restart limits of `tbr_dd` hold for the host window: a copy more than a window behind a new stream that is not yet confirmed is delivered a second time (`hsr_dd_restart_m3`). QUIET and TRIAL_LIFE are fixed constants. The message model allows one fault per run; two cases that need two faults in one run (a host mark for an unstored copy decided as a second copy, and a main-window decision that leaves the trial open) were not reached (`doc/hsr/dd_model.rst`). |
+| HSR transmit | An SFD launched in the two or three transmit cycles before a port goes down for a disable or a stopped clock is not counted in SENT_FWD or SENT_LOCAL. By reading, the PRP transmit lane has the same structure as the HSR port before its fix, so a transmit reset there may raise TX_FRAMES, the underrun event or an egress stamp once falsely; no test covers it. |
+| HSR testbench | The node model checks the transmit choice through the specification's two waiting bounds, not the exact choice order, and the relative timing of a header and a frame end within about 25 byte times. It runs no aging sweep. Host frames of 14 or 15 bytes with 0x8100 at bytes 12 and 13 are not sent, because tshark takes the tagged frame as malformed. |
+| HSR checks | The duplicate-discard proof of the node (each source and sequence at most once per port and to the host, the first admitted copy forwarded, at 4 nodes and an 8-frame window), layout of the node's units, equivalence of their netlists and the node's gate-level runs are not done. `dv/mutants/equiv.py` cannot elaborate an HSR unit, so the proof of M54 ran through a copy that reads the node's file list. The coverage script reports the node's units in one block with the PRP units and has no cover points of the node yet. |
 | testbench | A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. The transmit unit tests write their captures under `build/test/` whatever build folder is given, and `dv/mutants/run.py` runs only through make. |
