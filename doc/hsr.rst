@@ -295,8 +295,13 @@ the buffer.
 A forwarded frame is ready for port Q from its forwarding verdict on, before
 its end has arrived, and its bytes and FCS are sent unchanged. When the end of
 the frame shows a CRC error, RX_ER, runt, oversize or abort and the frame has
-started on port Q, port Q ends it with TX_ER on its last byte so that the next
-node drops it. A bad frame that has not started is dropped from the buffer. A
+started on port Q, port Q ends it with TX_ER on its last byte, so that the
+next node neither delivers it nor counts it as sent. A node that has already
+started it by cut-through stomps it again, so a stomped frame goes on round
+the ring until it reaches its source, which removes it as its own. A stomped
+frame whose source MAC is no node of the ring is removed by no node and
+circulates; this is a known limit of the node. A bad frame that has not
+started is dropped from the buffer. A
 frame whose data runs dry while it is on the wire (after a receive reset) is
 stomped the same way. When port Q goes down, the buffer is flushed. The
 details and the outcome of every meeting on the buffer are in
