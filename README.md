@@ -129,22 +129,25 @@ duplicates discarded (`rx_dd_population`). The all-paths random test
 ports to 85 to 91 % with both AXI4-Stream ports under backpressure.
 
 Every frame that the top-level tests transmit is written to a pcap and
-decoded by tshark's GOOSE and PRP dissectors in `make test`, which fails on a
-malformed packet or an expert item of warning severity or above. The last
-run decoded 4,266 frames, 2,100 of them GOOSE with the PRP trailer, with no
-fault.
+decoded by tshark's GOOSE, PRP and HSR dissectors in `make test`, which
+fails on a malformed packet or an expert item of warning severity or above.
+The last run decoded 16,444 frames of both blocks, 2,100 of them GOOSE with
+the PRP trailer, with no fault.
 
-The table gives the checks of `make ci` as last run by `.ci/run` in a clean
-clone on 8 cores with nothing else running.
+The table gives the checks of `make ci` as run by `.ci/run` in a clean clone
+on 8 cores at 6e40c6c, for both blocks, while other work shared the machine
+for part of the run. That run stopped at `make mutants` on one row whose line
+had moved (M41); after the row was corrected, `make mutants` and
+`make formal` were run again in the same clone at 4f2635f.
 
 | Check | Result |
 | --- | --- |
-| `make test` | 153 passed, 0 failed, no known-issue test |
-| `make coverage` | block 99.5 % of lines and 98.8 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
-| `make mutants` | 30 rows: 27 killed, 2 proved equivalent by `dv/mutants/equiv.py` (eqy), 1 waived by reading |
-| `make formal` | 18 proofs: the 16 of the CI set pass in 6.8 min on 8 jobs; `make formal-long` runs the other 2 |
-| `make lint`, `make elab` | clean |
-| `.ci/run` | 29.4 min in all: `make test` about 8 min, `make coverage` 14.4 min (the transmit unit's model build, 14 min, is its tail), `make formal` 6.8 min |
+| `make test` | 269 passed, 0 failed, 1 known-issue test (`hsr_ring3_stomp_alien`); tshark decoded 16,444 frames of 206 captures (2,100 GOOSE with PRP trailer, 12,142 with HSR tag) with no fault |
+| `make coverage` | all RTL units of both blocks, reported together: 99.5 % of lines and 99.1 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %; the HSR units 98.7 to 100 % and 98.6 to 100 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
+| `make mutants` | 60 rows (30 per block): 55 killed, 3 proved equivalent by eqy (M20, M28, M54), 2 waived by reading (M08, M42) |
+| `make formal` | 24 proofs: the 22 of the CI set pass in 7.8 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
+| `make lint`, `make elab` | clean for both tops |
+| `.ci/run` | 40.9 min up to `make mutants`: `make test` about 12 min with the capture check, `make coverage` 26.8 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
 gives each with its depth and its process time in an earlier `.ci/run` of
