@@ -313,16 +313,16 @@ The 500,000-frame burst of the plan is not simulated. The random mixed test
 backpressure, and `hsr_ring3_closed` and `hsr_ring3_break` run three nodes in
 a ring.
 
-The checks of the node at this landing, as run by the named targets (the
-full `.ci/run` figures are those of the table above once rerun):
+The checks of the node, as run by the named targets in the clean CI run of
+the table under Measured results above:
 
 | Check | Result |
 | --- | --- |
 | `make lint`, `make elab` | clean for `tbr_hsr` (Verilator `-Wall`, slang, the elaboration check) |
-| `make test` | every unit, node and ring test of the node passes except `hsr_ring3_stomp_alien`, a listed known issue (last full run of `^hsr`: 107 passed before the mutant tests were added) |
+| `make test` | every unit, node and ring test of the node passes except `hsr_ring3_stomp_alien`, a listed known issue; 12,142 transmitted HSR frames decoded by tshark with no fault |
 | `make mutants` | 30 rows of the node (M33 to M62): 28 killed, M54 proved equivalent by eqy through a copy of `dv/mutants/equiv.py` that reads the node's file list, M42 waived as equivalent by reading (the second waiver of the table, with M08) |
 | `make formal` | `hsr_fwd_order` (k-induction 2), `hsr_host_tx_once` (k-induction 1), `hsr_tx_choice` (k-induction 2) and their reach covers (20, 24 and 16 cycles) pass in the CI set; `doc/hsr/formal.rst` gives sizes and times |
-| `make coverage` | the node's tests run in the coverage build; by a run on the RTL of this landing the node's units reach 98.0 to 100 % of lines and 98.6 to 100 % of branches (`hsr_fwd` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
+| `make coverage` | the node's units reach 98.7 to 100 % of lines and 98.6 to 100 % of branches (`hsr_regs` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
 | `make model` | the four Murphi models pass (`hsr_dd_msg` 43 s, `hsr_dd_pipe` 19 s in the run; `doc/hsr/dd_model.rst`) |
 | `make synth-hsr` | fails by 6.7 ps on the clock unit's nanoseconds loop at 38db365 (Known issues); every unit passes alone |
 
