@@ -617,9 +617,9 @@ well inside the 575 cycles of a microsecond. The quality of an expiring
 subscription changes at most 8 + n + f cycles after the tick that brings
 ``GSUB_NOW_US`` to its deadline, where f is the number of such commits. Test
 ``gsub_tal`` of ``make test`` measured 135 cycles from the tick to the last of
-128 expiries in one slot. The wheel visits slots in order. When ticks come faster than visits end, the
-wheel falls behind and catches up, and every slot is still visited with its
-own microsecond value.
+128 expiries in one slot. The wheel visits slots in order. At rates of at
+most 64 ns per cycle the wheel can fall behind the ticks and catches up, and
+every slot is still visited with its own microsecond value.
 
 Change events and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
