@@ -99,8 +99,10 @@ to a read-only register is answered with ``err`` and changes nothing.
      - 0x00000001
      - [7:0] nanoseconds of the rate, [31:8] ignored on a write and zero on a
        read. A write puts the new rate, these nanoseconds and the staged
-       fraction, in force. Supervision of time allowed to live in
-       ``tbr_gsub`` is specified for rates of at most 64 ns per cycle.
+       fraction, in force. The ingress and egress time stamps hold their
+       bounds for rates within 10 % of ``RATE_NOMINAL``. Supervision of time
+       allowed to live in ``tbr_gsub`` is specified for rates of at most 64 ns
+       per cycle.
    * - 0x08
      - ``STEP_NS``
      - W

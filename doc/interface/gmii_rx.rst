@@ -236,10 +236,13 @@ therefore one receive period (8 ns) plus 1.5 core periods (2.6087 ns), in
 total 10.6087 ns as a 32-bit binary fraction of a nanosecond. The result is
 rounded to the nearest nanosecond, then ``i_phy_delay_ns`` is subtracted. A
 result below zero nanoseconds borrows from the seconds, so ``ts.ns`` is always
-below 10^9. The frequency offset of the receive clock (±100 ppm of 8 ns) and
-the rate setting of ``tbr_clk`` change the latency by less than 2 ps and are
-ignored. ``i_phy_delay_ns`` is sampled one cycle after the capture, so a new
-value applies to frames whose SFD arrives after it is written.
+below 10^9. The frequency offset of the receive clock (±100 ppm of 8 ns)
+changes the latency by less than 2 ps and is ignored. The latency is removed
+in nanoseconds of PTP time, so a rate r of ``tbr_clk`` adds an error of
+10.6087 ns × (r / ``RATE_NOMINAL`` − 1), and the ±4 ns bound holds for rates
+within 10 % of ``RATE_NOMINAL``. ``i_phy_delay_ns`` is sampled one cycle
+after the capture, so a new value applies to frames whose SFD arrives after
+it is written.
 
 Every stamp is stored with the value its toggle reached, and every word of a
 frame carries the value the toggle took at its SFD. The end word reads the

@@ -618,8 +618,12 @@ in the cycle in which the synchronizer output changes, which starts between
 one and two core periods after the launch. The fixed latency removed is 1.5
 core periods (2.6087 ns). With rounding, the stamp is the captured time minus
 2.1087 ns (-3 ns plus the fraction 0xE42C8591) plus PHY_DELAY, truncated to
-whole nanoseconds, and is within ±1.4 ns of the definition. A result below
-zero or above 999,999,999 ns borrows from or carries into the seconds.
+whole nanoseconds, and is within ±1.4 ns of the definition at the reset rate
+of ``tbr_clk`` (``RATE_NOMINAL``). The latency is removed in nanoseconds of
+PTP time, so a rate r adds an error of 2.6087 ns × (r / ``RATE_NOMINAL`` − 1),
+and the stamp is within ±4 ns for rates within 10 % of ``RATE_NOMINAL``. A
+result below zero or above 999,999,999 ns borrows from or carries into the
+seconds.
 PHY_DELAY is sampled in the cycle after the capture.
 
 Every stamp of LAN x is kept as the last stamp (LAST_x_NS), and the stamp of a
