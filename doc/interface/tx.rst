@@ -262,14 +262,14 @@ The counters at 0x040 to 0x06C (access WC) are 32 bits wide and saturate at
 clearing write clears, the value of the cycle after ``valid`` rises on the
 configuration bus.
 
-TX_FRAMES_A and TX_FRAMES_B include a frame from the fourth rising edge of
-``i_clk`` after the transmit clock edge that drives its SFD onto GMII. The SFD
-reaches the core through a two-stage synchronizer, and the design counts it on
-the third edge. When no other register access is in progress, ``valid`` rises
-on the edge after the AXI4-Lite read address handshake, so a read whose
-address handshake falls on the second core edge after the SFD returns a count
-that includes the frame. The test ``tx_frames_sfd`` of ``make test`` makes
-that read after 24 frames on alternate LANs.
+TX_FRAMES_A and TX_FRAMES_B include a frame from the third rising edge of
+``i_clk`` after the transmit clock edge that drives its SFD onto GMII, because
+the SFD reaches the core through a two-stage synchronizer. When no other
+register access is in progress, ``valid`` rises on the edge after the
+AXI4-Lite read address handshake, so a read whose address handshake falls on
+the first core edge after the SFD returns a count that includes the frame.
+The test ``tx_frames_sfd`` of ``make test`` reads the count after 24 frames on
+alternate LANs with the handshake on the second core edge after the SFD.
 
 IRQ_STATUS has the bits below. A level bit follows its source with one cycle
 of delay and ignores writes. A sticky bit is set by its event and cleared by
