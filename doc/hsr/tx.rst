@@ -326,9 +326,9 @@ lists them.
    * - Event
      - Raised once per
    * - ``sent_fwd``
-     - forwarded frame whose SFD was launched
+     - forwarded frame whose SFD flag reached the core while the port was up
    * - ``sent_local``
-     - local frame whose SFD was launched
+     - local frame whose SFD flag reached the core while the port was up
    * - ``stomped``
      - frame that ended with TX_ER, by a stomped eof word or by an empty
        transmit FIFO

@@ -594,7 +594,11 @@ A LAN is up while all of the following hold, and down otherwise:
 When a LAN goes down, in the same cycle its queues are emptied, the frame being
 read into its FIFO is abandoned, and the core side of its FIFO is reset for one
 cycle, which starts a flush. The flush makes the transmitter end the burst on
-the wire in the cycle after it sees the flush, without FCS. Nothing is queued
+the wire in the cycle after it sees the flush, without FCS. A change of the
+transmitter's SFD or underrun flag that reaches the core while the LAN is down
+is ignored, so an SFD launched in the last two or three transmit cycles before
+the transmitter sees the flush is neither counted in TX_FRAMES nor stamped.
+Nothing is queued
 for a LAN that is down, and its buffer room is never waited for. The LAN comes
 up again once all three conditions hold, which includes the end of the flush
 handshake. A LAN whose transmit clock stops is taken down 577 core cycles
