@@ -13,9 +13,10 @@ sequence number on both LANs.
 
 Each LAN has its own express buffer (256 x 64 bits), normal buffer (512 x 64
 bits), descriptor queues, transmitter and egress time stamps. The next frame of
-a LAN is chosen when its preamble starts, so an express frame waits at most
-for the frame on the wire and the gap, and a cancel still reaches a frame that
-has been queued but not yet started. The choice is crossed into the transmit
+a LAN is chosen when its preamble starts, so a cancel still reaches a frame
+that has been queued but not yet started, and normal traffic delays an express
+frame by at most the frame on the wire and the gap. Express frames queued
+ahead of it go first. The choice is crossed into the transmit
 clock domain through an asynchronous FIFO of 64-bit words. The GMII
 transmitter sends preamble, SFD, data and FCS and reports the launch of each
 SFD back to the core, where it is stamped against PTP time.

@@ -350,7 +350,7 @@ twice or drop it outside the network and node bounds stated in
 | supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. |
 | duplicate discard | A LAN returning with a backlog during a restart delivers the whole backlog again (review V5). A restart is confirmed only once the node has been quiet for 100 ms, so a node that restarts its numbers without that silence has the frames that fall into its old window discarded until then. A pair delayed on both LANs by more than 100 ms is taken for a restart and delivered again, a backlog that returns more than 80 ms after the node stopped can leave a trial that a later restart confirms, and a restart within 20 ms of the old stream's last out-of-window copy can meet that copy's trial; no test covers these limits. A restart with a LAN skew of 64 frames or more delivers the late LAN's copies again. Raising the forget time can bring back an entry that had expired until the sweep removes it. |
 | proofs | `dd_first` and `dd_once` reach one request per port from their start state. One valid entry per node is assumed in the unit proofs and checked only by a simulation assertion. `tx_stale` holds two queued descriptors per LAN only in the long run, and presets are outside it. The Murphi message model `dd_msg` took 354 s in `make model` under load, over the five-minute aim (233 s alone). |
-| transmit | Two copies of one publication can both wait behind a full-size host frame when t_min is short, so the second waits for the host frame and the first copy; `tx_express_load` allows for it and counts such copies. The worst trip-to-SFD by the units' stated bounds is 390.4 ns of 400 ns. |
+| transmit | The worst trip-to-SFD by the units' stated bounds is 390.4 ns of 400 ns. |
 | registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. There is no global enable or soft reset register. |
 | coverage | Functions in packages (`tbr_regs_pkg.sv`, `tbr_tx_pkg.sv`) get no line or branch points in Verilator, so their arms are not measured. A case arm that ends in `return` inside a function is not counted either, which is why the publisher's read-back functions assign a result and return once. |
 | HSR ring | A frame whose source MAC is no node of the ring and that arrives with a bad CRC (a bit error in its source address, or a frame of a source that has left the ring or stands behind a RedBox) is started by cut-through and stomped again at every node, and no node takes it as its own, so it goes round without end (`hsr_ring3_stomp_alien`, listed in `dv/known_issues.txt`; review record N2). Marking a bad frame at its end would bring back review finding H1; the fix needs a rule that recognizes a stomped frame on its next pass. |
