@@ -274,7 +274,8 @@ Latencies
 
 The receive stream has no backpressure and carries at most one word per core
 cycle. A word reaches ``o_word`` about 4 to 6 core cycles after the receive
-edge that completes it. The ingress stamp is ready about 8 core cycles after
+edge that writes it into the FIFO, the second receive edge after the one that
+samples its last byte. The ingress stamp is ready about 8 core cycles after
 the SFD. While the core clock runs, the core side holds a word back only to
 keep the end-record spacing or the start-word spacing (section "Frame-end
 record"), which never happens with frames of 64 bytes or more. Bursts of
