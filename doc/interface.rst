@@ -320,8 +320,8 @@ multi-word value of the map.
      - EVQ_ENTRY1 to EVQ_ENTRY3
    * - status of subscription s
      - SUB.SUB_STATUS(s)
-     - SUB_DATASET(s), SUB_STNUM(s), SUB_SQNUM(s); another subscription's
-       word captures that subscription first
+     - SUB_DATASET(s), SUB_STNUM(s), SUB_SQNUM(s) while the last SUB_STATUS
+       read was of s; otherwise they return the present value
    * - enable and active masks of the publications
      - PUB.ENABLED_LO, PUB.ACTIVE_LO
      - ENABLED_HI, ACTIVE_HI
