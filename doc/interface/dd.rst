@@ -500,8 +500,9 @@ ignored).
      - 0
      - entries invalidated by the sweep
 
-A write of FORGET outside 1 to 60,000 is answered with ``err`` and changes
-nothing. A write to STASH_USED is answered with ``err``. The counters are 32
+A write of FORGET whose 32-bit value lies outside 1 to 60,000 is answered
+with ``err`` and changes nothing. A write to STASH_USED is answered with
+``err``. The counters are 32
 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. The
 clear acts in the cycle of the acknowledge.
 A counter includes a request from the cycle after its verdict.
