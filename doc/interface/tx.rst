@@ -466,7 +466,8 @@ that is down never holds the host back.
 After the last beat, ``o_axis_tready`` stays low while the pad and the RCT are
 written, about 2 + 2·(words of pad and RCT) cycles, and for two more cycles
 before the next frame's check. The frame is queued on each of its target LANs
-that is still up when it is complete. A frame is never sent before its last
+that is up when it is complete, even if the LAN went down and came up again
+meanwhile. A frame is never sent before its last
 beat has been taken. It counts in HOST_FRAMES when it is queued on at least one
 LAN.
 
