@@ -129,6 +129,8 @@ module tbr_gsub_walker
   logic        [       OFF_W-1:0] skip_last_nxt;
   logic        [             7:0] tag_r;
   logic        [             7:0] tag_nxt;
+  logic                           at_end_r;
+  logic                           at_end_nxt;
   logic        [   LEN_SAT_W-1:0] len_acc_r;
   logic        [   LEN_SAT_W-1:0] len_acc_nxt;
   logic                           len_big_r;
@@ -226,6 +228,7 @@ module tbr_gsub_walker
 
   logic      [    OFF_W-1:0] end_cur;
   logic                      at_end;
+  logic                      next_at_end;
   logic      [LEN_SAT_W-1:0] len_acc_step;
   logic                      len_big_step;
   logic                      hdr_done;
@@ -250,6 +253,7 @@ module tbr_gsub_walker
   end
 
   assign at_end = (level_r != 2'd0) && ({2'b00, off_r} == end_cur);
+  assign next_at_end = (level_r != 2'd0) && ({2'b00, off_r} + OFF_W'(1) == end_cur);
   assign len_acc_step = {len_acc_r[3:0], in_byte};
   assign len_big_step = len_big_r || (len_acc_r[11:4] != '0);
   assign hdr_done = (state_r == W_LEN && !in_byte[7]) || (state_r == W_LENX && lenx_r == 3'd1);
@@ -298,6 +302,7 @@ module tbr_gsub_walker
     end3_nxt        = end3_r;
     skip_last_nxt   = skip_last_r;
     tag_nxt         = tag_r;
+    at_end_nxt      = at_end_r;
     len_acc_nxt     = len_acc_r;
     len_big_nxt     = len_big_r;
     lenx_nxt        = lenx_r;
@@ -454,7 +459,12 @@ module tbr_gsub_walker
         end
 
         W_LEN, W_LENX: begin
-          if (byte_avail) begin
+          // A header byte at the parent's end is never read. The test uses the
+          // registered copy of at_end to keep it off the length decode path.
+          if (at_end_r) begin
+            bad_nxt   = 1'b1;
+            state_nxt = W_REST;
+          end else if (byte_avail) begin
             consume = 1'b1;
             if (state_r == W_LEN && in_byte[7]) begin
               if (in_byte == 8'h80 || in_byte[6:0] > 7'd4) begin
@@ -606,7 +616,8 @@ module tbr_gsub_walker
       endcase
 
       if (consume) begin
-        off_nxt = off_r + 1'b1;
+        off_nxt    = off_r + 1'b1;
+        at_end_nxt = next_at_end;
         if (head.eof && word_last_byte) frame_end = 1'b1;
       end
     end
@@ -670,6 +681,7 @@ module tbr_gsub_walker
       sub_r        <= '0;
       cfg_r        <= SUB_CFG_RESET;
       len_big_r    <= 1'b0;
+      at_end_r     <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       bi_r         <= pop ? 2'd0 : (consume ? bi_r + 2'd1 : bi_r);
@@ -698,6 +710,7 @@ module tbr_gsub_walker
       sub_r        <= sub_nxt;
       cfg_r        <= cfg_nxt;
       len_big_r    <= len_big_nxt;
+      at_end_r     <= at_end_nxt;
     end
   end
 
@@ -768,6 +781,11 @@ module tbr_gsub_walker
   a_nested_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != W_IDLE && level_r == 2'd3) |-> (end3_r <= end2_r && end2_r <= end1_r));
+
+  // the length states see at_end through its registered copy
+  a_at_end_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {W_LEN, W_LENX}) |-> (at_end_r == at_end));
 
   // the walk never runs past the element it is in
   a_inside_parent :
