@@ -149,7 +149,8 @@ def config(cid, members, *, enable=True, pdu_tag=0x61, data_tag=0xAB):
                     "members": list(members)}
 
 
-C_BASIC, C_NESTED, C_FULL, C_SPARSE, C_ALTTAG, C_NONE, C_SEQ, C_MISORDER, C_OFF = range(9)
+(C_BASIC, C_NESTED, C_FULL, C_SPARSE, C_ALTTAG, C_NONE, C_SEQ, C_MISORDER, C_OFF, C_NEST0,
+ C_TAG87, C_TAG88) = range(12)
 
 config(C_BASIC, [pos(i) for i in range(8)])
 config(C_NESTED, [pos(0), pos(1, 0), pos(1, 2), pos(2, 0), pos(2, 1), pos(3), pos(5, 1),
@@ -161,6 +162,9 @@ config(C_NONE, [])
 config(C_SEQ, [pos(i) for i in range(4)])
 config(C_MISORDER, [pos(5), pos(2)])
 config(C_OFF, [pos(0)], enable=False)
+config(C_NEST0, [pos(0, 0)])
+config(C_TAG87, [pos(0, 0)], data_tag=0x87)
+config(C_TAG88, [pos(0, 0)], data_tag=0x88)
 
 
 def nested_data(bits):
@@ -220,8 +224,14 @@ def walk(frame, cfg):
             raise Cut()
         return frame[i]
 
-    def length(i):
-        first = byte(i)
+    def length(i, end=None):
+        """Length octets from i, each before the parent's end when one is
+        given: a header that does not fit puts the element's end beyond it."""
+        def octet(k):
+            if end is not None and k >= end:
+                raise Malformed()
+            return byte(k)
+        first = octet(i)
         i += 1
         if first < 0x80:
             return first, i
@@ -229,7 +239,7 @@ def walk(frame, cfg):
             raise Malformed()
         value = 0
         for _ in range(first & 0x7F):
-            value = (value << 8) | byte(i)
+            value = (value << 8) | octet(i)
             i += 1
         return value, i
 
@@ -247,7 +257,7 @@ def walk(frame, cfg):
         tag = byte(i)
         if tag & 0x1F == 0x1F:
             raise Malformed()
-        size, i = length(i + 1)
+        size, i = length(i + 1, parent_end)
         if i + size > parent_end:
             raise Malformed()
         return tag, size, i
@@ -484,6 +494,57 @@ def build(rng):
     add(basic(50, 1, 900, 0xFF), C_OFF, note="subscription disabled")
     add(basic(51, 1, 900, 0xFF), C_BASIC, sub_valid=False, note="no subscription")
 
+    # ---- element headers at the end of their parent (C_NEST0, C_TAG87/88) ----
+    # Each case is followed by a good frame of its configuration.
+    group("HEADER")
+
+    def expect(note, frame, cid, outcome):
+        idx = add(frame, cid, note=note)
+        assert FRAMES[idx]["result"][0] == outcome, note
+
+    def first_fcs(make, want):
+        """make(k) for the first k whose first FCS byte passes want."""
+        for k in range(4096):
+            frame = make(k)
+            if want(frame[-4]):
+                return frame
+        raise AssertionError("no frame with the FCS byte wanted")
+
+    sq = iter(range(1, 100))
+
+    def nest0_good():
+        expect("nested member, good", build_frame(goose_pdu(80, next(sq), 700,
+               [structure([boolean(1)]), boolean(0)])), C_NEST0, GOOD)
+
+    nest0_good()
+    for note, head in (("structure holds only a tag", b"\xa2\x01\x83"),
+                       ("length octet count outside the structure", b"\xa2\x02\x83\x81"),
+                       ("second length octet outside the structure", b"\xa2\x03\x83\x82\x00")):
+        expect(note, build_frame(goose_pdu(80, 0, 700, [head, boolean(1)])), C_NEST0, MALFORMED)
+        nest0_good()
+    expect("tag is the last byte of the dataset", build_frame(goose_pdu(80, 0, 700,
+           [structure([boolean(1)]), b"\x83"])), C_NEST0, MALFORMED)
+    nest0_good()
+    expect("tag is the last byte of the pdu, long length form in the fcs",
+           first_fcs(lambda k: build_frame(goose_pdu(81, k, 700, [structure([boolean(1)])],
+                                                     extra=b"\x8c")),
+                     lambda fcs: fcs == 0x84), C_NEST0, MALFORMED)
+    nest0_good()
+    expect("pdu ends one byte into the fcs, last tag on the first fcs byte",
+           first_fcs(lambda k: build_frame(goose_pdu(82, k, 700, [structure([boolean(1)])],
+                                                     extra=b"\x00")[:-1]),
+                     lambda fcs: fcs & 0x1F != 0x1F), C_NEST0, CUT)
+    nest0_good()
+
+    # the dataset tag selects sim (0x87) or confRev (0x88), one-byte elements
+    for cid, tag, name in ((C_TAG87, 0x87, "sim"), (C_TAG88, 0x88, "confrev")):
+        expect("dataset tag %02x selects a one-byte element" % tag,
+               build_frame(goose_pdu(83, 0, 700, [structure([boolean(1)])])), cid, MALFORMED)
+        expect("dataset tag %02x, good" % tag,
+               build_frame(goose_pdu(83, 1, 700, [structure([boolean(1)])], data_tag=tag,
+                                     fields=lambda d, e, n=name: [(k, v) for k, v in e if k != n])),
+               cid, GOOD)
+
     # ---- supervision sequence for one subscription (C_SEQ) ---------------------
     group("SEQ")
     M = 0xFFFFFFFF
@@ -593,7 +654,8 @@ def write_outputs():
             fs.write("localparam int GSUB_G_%s = %d;\n" % (name, start))
         for name, value in (("BASIC", C_BASIC), ("NESTED", C_NESTED), ("FULL", C_FULL),
                             ("SPARSE", C_SPARSE), ("ALTTAG", C_ALTTAG), ("NONE", C_NONE),
-                            ("SEQ", C_SEQ), ("MISORDER", C_MISORDER), ("OFF", C_OFF)):
+                            ("SEQ", C_SEQ), ("MISORDER", C_MISORDER), ("OFF", C_OFF),
+                            ("NEST0", C_NEST0), ("TAG87", C_TAG87), ("TAG88", C_TAG88)):
             fs.write("localparam int GSUB_C_%s = %d;\n" % (name, value))
 
 

@@ -846,6 +846,7 @@ module tb_gsub;
       "snapshot": test_snapshot();
       "burst":    test_burst();
       "lag":      test_lag();
+      "header":   test_header();
       default:    fail({"unknown test ", test});
     endcase
 

@@ -105,6 +105,43 @@ task automatic test_walk();
 endtask
 
 // ---------------------------------------------------------------------------
+// Element headers that reach the end of their parent
+// ---------------------------------------------------------------------------
+
+// Both ports walk every frame of the group at once, each port with its own
+// subscriptions, and the state is checked after every frame, so a frame
+// committed after a malformed or cut-off one is checked too.
+task automatic test_header();
+  int sub_of[PORT_N][GSUB_CONFIG_N];
+
+  tick_on     = 1'b1;
+  tick_period = 575;
+  for (int p = 0; p < PORT_N; p++) begin
+    for (int c = 0; c < GSUB_CONFIG_N; c++) sub_of[p][c] = 16 * p + c;
+  end
+  for (int f = GSUB_G_HEADER; f < GSUB_G_SEQ; f++) begin
+    for (int p = 0; p < PORT_N; p++) begin
+      if (m_cfg[sub_of[p][rec_cfg(f)]] < 0) configure(sub_of[p][rec_cfg(f)], rec_cfg(f));
+    end
+  end
+
+  for (int f = GSUB_G_HEADER; f < GSUB_G_SEQ; f++) begin
+    for (int p = 0; p < PORT_N; p++) send(p, f, sub_of[p][rec_cfg(f)]);
+    wait_ports_idle();
+    compare_outputs(cycle);
+    for (int p = 0; p < PORT_N; p++) check_status(sub_of[p][rec_cfg(f)]);
+    check_counters();
+    drain_if_needed();
+  end
+
+  checks++;
+  if (m_count[CNT_MALFORMED] == 0 || m_count[CNT_CUTOFF] == 0) begin
+    fail("the group holds no malformed or no cut-off frame");
+  end
+  final_checks();
+endtask
+
+// ---------------------------------------------------------------------------
 // stNum and sqNum rules on one subscription
 // ---------------------------------------------------------------------------
 
