@@ -463,21 +463,19 @@ order of the table.
        after the first FCS byte (PDU end above frame length − 4)
    * - malformed (inside)
      - inside the PDU: a length in indefinite form or with more than four
-       length octets, an element whose end lies beyond the end of its parent,
-       an identifier in high-tag-number form, an integer of length 0 or over
-       5, a negative integer, a 5-octet integer whose first octet is not 0, a
-       second timeAllowedtoLive, stNum or sqNum, a missing one of the three, a
-       configured member that is not a one-byte boolean, a configured member
-       that is not present when the element that should hold it closes
-   * - cut off (late)
-     - the frame ends before the walk reaches the end of the PDU, which only
-       an element header running into the FCS can cause
+       length octets, an element whose header or end lies beyond the end of
+       its parent, an identifier in high-tag-number form, an integer of length
+       0 or over 5, a negative integer, a 5-octet integer whose first octet is
+       not 0, a second timeAllowedtoLive, stNum or sqNum, a missing one of the
+       three, a configured member that is not a one-byte boolean, a configured
+       member that is not present when the element that should hold it closes
    * - good
      - none of the above
 
 A frame that is cut off is counted as cut off whatever its contents, because
-the bytes after the cut are the FCS. The bytes after the PDU (padding, PRP
-trailer, FCS) are not parsed.
+the bytes after the cut are the FCS. The walker reads no byte past the end of
+the element it is in, so the bytes after the PDU (padding, PRP trailer, FCS)
+are not parsed.
 
 The input buffer holds 32 words. The walker takes one byte per cycle while it
 parses and one whole word per cycle once it has left the PDU or the frame is
