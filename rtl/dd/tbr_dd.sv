@@ -353,6 +353,7 @@ module tbr_dd
   logic       [PORT_N-1:0]              sub_now;
   logic       [PORT_N-1:0]              host_before;
   logic       [PORT_N-1:0]              sub_before;
+  logic       [PORT_N-1:0]              armed_before;
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < PORT_N; port++) begin
@@ -392,10 +393,12 @@ module tbr_dd
       host_now[port] = watch_hit[port] && o_verdict[port].host_accept && watch_out[port].stored;
       sub_now[port] = watch_hit[port] && o_verdict[port].sub_accept;
     end
-    host_before[PORT_A] = host_done_r;
-    sub_before[PORT_A]  = sub_done_r;
-    host_before[PORT_B] = host_done_r || host_now[PORT_A];
-    sub_before[PORT_B]  = sub_done_r || sub_now[PORT_A];
+    host_before[PORT_A]  = host_done_r;
+    sub_before[PORT_A]   = sub_done_r;
+    host_before[PORT_B]  = host_done_r || host_now[PORT_A];
+    sub_before[PORT_B]   = sub_done_r || sub_now[PORT_A];
+    armed_before[PORT_A] = watch_armed_r;
+    armed_before[PORT_B] = watch_armed_r && !watch_far[PORT_A];
   end
 
   always_ff @(posedge i_clk) begin
@@ -437,11 +440,11 @@ module tbr_dd
 
     a_host_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_armed_r && host_now[port] |-> !host_before[port]);
+      armed_before[port] && host_now[port] |-> !host_before[port]);
 
     a_sub_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_armed_r && sub_now[port] |-> !sub_before[port]);
+      armed_before[port] && sub_now[port] |-> !sub_before[port]);
   end
 `endif
 

@@ -901,6 +901,102 @@ task automatic t_quick_restart();
 endtask
 
 // ===========================================================================
+// Far frame and copy of the pair decided in one cycle
+// ===========================================================================
+
+// Each case starts from a reset, so the unit's own watcher takes the pair s
+// that both LANs send in one cycle. LAN far_port then sends s + jump and the
+// other LAN the copy of s again, lag cycles later. The expected verdicts and
+// counters are those of the rule table. Port A is decided first in a cycle,
+// so with both frames in one cycle and the far frame on LAN B, the copy is
+// decided first and meets the window at s (C1). Otherwise the far frame moves
+// base to s + jump (C4), and the copy is delivered again when that leaves it
+// 64 or more behind (C5) and is a duplicate when not (C1).
+task automatic far_case(int far_port, int jump, int lag, logic [15:0] s);
+  logic   [47:0] m;
+  logic   [15:0] far;
+  logic   [ 3:0] far_lan;
+  logic   [ 3:0] copy_lan;
+  longint        at;
+  bit            again;
+  int            host_n   [2];
+  int            sub_n    [2];
+  string         what;
+  m        = 48'h0200_0000_A000;
+  far      = s + 16'(jump);
+  far_lan  = (far_port == PORT_A) ? 4'hA : 4'hB;
+  copy_lan = (far_port == PORT_A) ? 4'hB : 4'hA;
+  again    = !((far_port == PORT_B) && (lag == 0)) && (jump >= 64);
+  what     = $sformatf("far %0d on port %0d, copy of %0d %0d cycles later", far, far_port, s, lag);
+  host_n   = '{0, 0};
+  sub_n    = '{0, 0};
+
+  do_reset();
+  wait_ready();
+  log_q.delete();
+  send_pair(m, s, 0);
+  at = cycle + 2;
+  for (int port = 0; port < PORT_N; port++) begin
+    if (last_req[port] + M_SPACING > at) at = last_req[port] + M_SPACING;
+  end
+  send_at(far_port, at, make_req(m, far, far_lan, 1, 1));
+  send_at(1 - far_port, at + lag, make_req(m, s, copy_lan, 1, 1));
+  drain();
+
+  // deliveries of the design
+  foreach (log_q[i]) begin
+    check(log_q[i].v.prp && ((log_q[i].v.seq == s) || (log_q[i].v.seq == far)),
+          $sformatf("%s: verdict of an unknown frame %0d", what, log_q[i].v.seq));
+    if (log_q[i].v.seq == s) begin
+      host_n[0] += log_q[i].v.host;
+      sub_n[0]  += log_q[i].v.sub;
+    end else begin
+      host_n[1] += log_q[i].v.host;
+      sub_n[1]  += log_q[i].v.sub;
+    end
+  end
+  check(log_q.size() == 4, $sformatf("%s: %0d verdicts", what, log_q.size()));
+  check(host_n[0] == 1 + again && sub_n[0] == 1 + again, $sformatf(
+        "%s: %0d reached the host %0d and supervision %0d times, expected %0d",
+        what,
+        s,
+        host_n[0],
+        sub_n[0],
+        1 + again
+        ));
+  check(host_n[1] == 1 && sub_n[1] == 1, $sformatf(
+        "%s: %0d reached the host %0d and supervision %0d times, expected 1",
+        what,
+        far,
+        host_n[1],
+        sub_n[1]
+        ));
+
+  // N1 and C1 for the pair, then C4 and C5 or C1 and C4
+  check_counters();
+  check_reg(ADDR_NODE_NEW, 32'd1, {what, ": NODE_NEW"});
+  check_reg(ADDR_DUPLICATE, again ? 32'd1 : 32'd2, {what, ": DUPLICATE"});
+  check_reg(ADDR_OUT_OF_WINDOW, again ? 32'd1 : 32'd0, {what, ": OUT_OF_WINDOW"});
+endtask
+
+task automatic t_far_same_cycle();
+  // far frame on A, copy on B in the same cycle
+  far_case(PORT_A, 64, 0, 16'd1000);
+  far_case(PORT_A, 65, 0, 16'd1000);
+  far_case(PORT_A, 64, 0, 16'd65500);
+
+  // a jump inside the window, and the copy a cycle or a request spacing later
+  far_case(PORT_A, 63, 0, 16'd1000);
+  far_case(PORT_A, 64, 1, 16'd1000);
+  far_case(PORT_A, 64, M_SPACING, 16'd1000);
+
+  // far frame on B: in the same cycle the copy on A comes first
+  far_case(PORT_B, 64, 0, 16'd1000);
+  far_case(PORT_B, 65, 0, 16'd1000);
+  far_case(PORT_B, 64, 1, 16'd1000);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -928,6 +1024,7 @@ task automatic run_test(string name);
     "late_pair":   t_late_pair();
     "stale_trial": t_stale_trial();
     "quick_restart": t_quick_restart();
+    "far_same_cycle": t_far_same_cycle();
     "backlog":     t_backlog();
     "aging":       t_aging();
     "aged_access": t_aged_access();
