@@ -388,8 +388,7 @@ module tbr_dd
       watch_node[port] = watch_out[port].valid && watch_out[port].prp &&
           (watch_valid_r || (|watch_pick)) && (watch_out[port].src == watch_src);
       watch_hit[port] = watch_node[port] && (watch_out[port].seq == watch_seq);
-      watch_far[port] = watch_node[port] && watch_valid_r &&
-          (16'(watch_out[port].seq - watch_seq_r) >= 16'(WIN_N));
+      watch_far[port] = watch_node[port] && (16'(watch_out[port].seq - watch_seq) >= 16'(WIN_N));
       host_now[port] = watch_hit[port] && o_verdict[port].host_accept && watch_out[port].stored;
       sub_now[port] = watch_hit[port] && o_verdict[port].sub_accept;
     end

@@ -979,6 +979,57 @@ task automatic far_case(int far_port, int jump, int lag, logic [15:0] s);
   check_reg(ADDR_OUT_OF_WINDOW, again ? 32'd1 : 32'd0, {what, ": OUT_OF_WINDOW"});
 endtask
 
+// The first frames after a reset: s on LAN A and s + jump on LAN B in one
+// cycle, so the watcher takes s from port A and port B's frame is decided
+// right after it. A later copy of s on LAN A is delivered again when s + jump
+// left it 64 or more behind (N1, C4, C5) and is a duplicate when not (N1, C4,
+// C1).
+task automatic pick_case(int jump);
+  logic  [47:0] m;
+  logic  [15:0] s;
+  bit           again;
+  int           host_n;
+  int           sub_n;
+  string        what;
+  m      = 48'h0200_0000_A100;
+  s      = 16'd2000;
+  again  = jump >= 64;
+  what   = $sformatf("first frames %0d and %0d", s, s + 16'(jump));
+  host_n = 0;
+  sub_n  = 0;
+
+  do_reset();
+  wait_ready();
+  log_q.delete();
+  send_at(PORT_A, cycle + 2, make_req(m, s, 4'hA, 1, 1));
+  send_at(PORT_B, cycle + 2, make_req(m, s + 16'(jump), 4'hB, 1, 1));
+  send_at(PORT_A, cycle + 2 + M_SPACING, make_req(m, s, 4'hA, 1, 1));
+  drain();
+
+  foreach (log_q[i]) begin
+    check(log_q[i].v.prp, $sformatf("%s: PRP frame", what));
+    if (log_q[i].v.seq == s) begin
+      host_n += log_q[i].v.host;
+      sub_n  += log_q[i].v.sub;
+    end else begin
+      check(log_q[i].v.host && log_q[i].v.sub, $sformatf("%s: B frame refused", what));
+    end
+  end
+  check(log_q.size() == 3, $sformatf("%s: %0d verdicts", what, log_q.size()));
+  check(host_n == 1 + again && sub_n == 1 + again, $sformatf(
+        "%s: %0d reached the host %0d and supervision %0d times, expected %0d",
+        what,
+        s,
+        host_n,
+        sub_n,
+        1 + again
+        ));
+  check_counters();
+  check_reg(ADDR_NODE_NEW, 32'd1, {what, ": NODE_NEW"});
+  check_reg(ADDR_DUPLICATE, again ? 32'd0 : 32'd1, {what, ": DUPLICATE"});
+  check_reg(ADDR_OUT_OF_WINDOW, again ? 32'd1 : 32'd0, {what, ": OUT_OF_WINDOW"});
+endtask
+
 task automatic t_far_same_cycle();
   // far frame on A, copy on B in the same cycle
   far_case(PORT_A, 64, 0, 16'd1000);
@@ -994,6 +1045,11 @@ task automatic t_far_same_cycle();
   far_case(PORT_B, 64, 0, 16'd1000);
   far_case(PORT_B, 65, 0, 16'd1000);
   far_case(PORT_B, 64, 1, 16'd1000);
+
+  // far frame on B in the cycle that picks the pair on A
+  pick_case(64);
+  pick_case(65);
+  pick_case(63);
 endtask
 
 // ===========================================================================
