@@ -253,6 +253,7 @@ module tbr_prp_tb;
       "tx_wrap":          test_tx_wrap();
       "tx_resets":        test_tx_resets();
       "tx_frames_sfd":    test_tx_frames_sfd();
+      "tx_reset_sfd":     test_tx_reset_sfd();
       "tx_express_load":  test_tx_express_load();
       "tx_full_size":     test_tx_full_size();
       "tx_outage":        test_tx_outage();

@@ -364,3 +364,138 @@ task automatic test_tx_frames_sfd();
   $display("MEASURE tx_frames_sfd_cycles %0d", worst);
   check_tx_counters(28, 0);
 endtask
+
+// ===========================================================================
+// Transmit resets soon after the SFD: one count and one stamp per SFD
+// ===========================================================================
+
+// The egress stamp FIFO of a LAN against the SFDs that its monitor saw from
+// burst 'first' on. Every frame of the round carries the tag given.
+task automatic check_sfd_stamps(int port, int first, logic [7:0] tag, string what);
+  realtime     launches   [$];
+  logic [31:0] entry;
+  logic [31:0] nanoseconds;
+  logic [31:0] seconds;
+  string       lan;
+  lan = port == 0 ? "A" : "B";
+  for (int index = first; index < tx_monitor[port].frames.size(); index++) begin
+    if (tx_monitor[port].frames[index].t_sfd > 0.0) begin
+      launches.push_back(tx_monitor[port].frames[index].t_sfd);
+    end
+  end
+
+  // the FIFO holds 16 entries, so more reads than that would find it empty
+  for (int reads = 0; reads < 18; reads++) begin
+    longint  stamp;
+    real     error_ns;
+    realtime launch;
+    reg_read({"TX.TS_", lan, "_TAG"}, entry);
+    if (!entry[31]) break;
+    reg_read({"TX.TS_", lan, "_NS"}, nanoseconds);
+    reg_read({"TX.TS_", lan, "_SEC_LO"}, seconds);
+    stamp = longint'(seconds) * 64'd1_000_000_000 + longint'(nanoseconds[29:0]);
+    check(!entry[30], $sformatf("LAN %s %s: stamp entry %08x with LOST set", lan, what, entry));
+    if (launches.size() == 0) begin
+      fail($sformatf(
+           "LAN %s %s: stamp entry %08x at %0d ns of PTP time, no SFD launched for it",
+           lan,
+           what,
+           entry,
+           stamp
+           ));
+      continue;
+    end
+    launch   = launches.pop_front();
+    error_ns = real'(stamp - model.clock.ptp_offset_ns) - model.clock.mono_at(launch);
+    check(entry[7:0] == tag && error_ns <= 4.0 && error_ns >= -4.0, $sformatf(
+          "LAN %s %s: stamp entry %08x off by %0.3f ns from the SFD at %0.3f ns, tag %0d expected",
+          lan, what, entry, error_ns, launch, tag));
+  end
+  check(launches.size() == 0, $sformatf(
+        "LAN %s %s: %0d SFDs launched without a stamp", lan, what, launches.size()));
+endtask
+
+task automatic test_tx_reset_sfd();
+  logic [31:0] status;
+  int          rounds;
+  int          host_frames;
+  int          first      [2];
+  int          sfds       [2];
+  logic [31:0] counted    [2];
+  lans_up();
+  set_ptp_time(32'h0000_2000, 30'd0);
+  rounds      = 20;
+  host_frames = 0;
+  counted     = '{0, 0};
+
+  // A host frame with ts_req on both LANs; the transmit reset of one LAN
+  // is first sampled low on the edge that would launch byte 'offset' of its
+  // burst, the first preamble byte being byte 0, so the SFD (byte 7) has
+  // always left. The first rounds cut right behind the SFD.
+  for (int round = 0; round < rounds; round++) begin
+    int           port;
+    int           offset;
+    int           cycles;
+    string        what;
+    gmii_tx_frame cut;
+    port   = round % 2;
+    offset = (round < 4) ? 8 + round / 2 : rng.range(8, 200);
+    cycles = rng.range(1, 3);
+    what   = $sformatf("round %0d, reset of %0d cycles at byte %0d", round, cycles, offset);
+    foreach (first[lan]) first[lan] = tx_monitor[lan].frames.size();
+    sfds = tx_check.sfds;
+    host_send(ethernet(HOST_MAC, node_mac(580 + round), 16'h88B5, rng.range(200, 600) - 14,
+                       8'(round)), 2'b11, 0, 1, 8'(round));
+    host_frames++;
+
+    // the edge that launched the first preamble byte is the last rising
+    // edge before this falling one
+    wait_tx_start(port);
+    if (port == 0) @(negedge tx_clk_a);
+    else @(negedge tx_clk_b);
+    repeat (offset - 2) begin
+      if (port == 0) @(posedge tx_clk_a);
+      else @(posedge tx_clk_b);
+    end
+    tx_check.allow_cut(port);
+    tx_reset(port, cycles);
+    wait_tx_idle();
+
+    // the burst ends at the first reset edge
+    cut = null;
+    if (tx_monitor[port].frames.size() > first[port]) cut = tx_monitor[port].frames[first[port]];
+    check(cut != null && cut.t_sfd > 0.0 && cut.raw.size() == offset - 8, $sformatf(
+          "LAN %0d %s: %0d bytes sent after the SFD, %0d expected", port, what,
+          cut == null ? -1 : cut.raw.size(), offset - 8));
+    check(tx_check.cuts[port] == round / 2 + 1, $sformatf(
+          "LAN %0d %s: frame not cut by the reset", port, what));
+
+    // both LANs up again, and the reset LAN reported down
+    reg_read("TX.LAN_STATUS", status);
+    check(status[1:0] == 2'b11, $sformatf("LAN_STATUS %08x after %s", status, what));
+    reg_read("TX.IRQ_STATUS", status);
+    check(status[4+port] && !status[5-port], $sformatf(
+          "IRQ_STATUS %08x after %s on LAN %0d", status, what, port));
+    reg_write("TX.IRQ_STATUS", 32'h30);
+
+    // counts of the round and stamps against the SFDs seen on the wire
+    for (int lan = 0; lan < 2; lan++) begin
+      logic [31:0] count;
+      reg_read(lan == 0 ? "TX.TX_FRAMES_A" : "TX.TX_FRAMES_B", count);
+      check(count - counted[lan] == tx_check.sfds[lan] - sfds[lan], $sformatf(
+            "LAN %0d %s: TX_FRAMES rose by %0d, %0d SFDs launched", lan, what,
+            count - counted[lan], tx_check.sfds[lan] - sfds[lan]));
+      counted[lan] = count;
+    end
+    check_sfd_stamps(0, first[0], 8'(round), what);
+    check_sfd_stamps(1, first[1], 8'(round), what);
+  end
+
+  // whole frames on both LANs afterwards
+  send_host_pairs(4, 300);
+  host_frames += 4;
+  check(tx_check.cuts[0] == rounds / 2 && tx_check.cuts[1] == rounds / 2, $sformatf(
+        "%0d cuts on LAN A and %0d on LAN B, %0d each expected", tx_check.cuts[0],
+        tx_check.cuts[1], rounds / 2));
+  check_tx_counters(host_frames, 0);
+endtask
