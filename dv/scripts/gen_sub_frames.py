@@ -11,6 +11,11 @@ the first stNum, sqNum and timeAllowedtoLive value bytes (five-byte fields
 with a leading zero) and of each boolean's value byte, so the testbench can
 change them and recompute the FCS. The variants cover long-form lengths,
 short integers, malformed PDUs and a PDU cut off by the end of the frame.
+
+The frames named nest_* are read with one nested member, index 0 of the
+structure at dataset element 0, whose value byte is marked nest0. Their
+faults put the header of an element across the end of its parent: a
+structure of one byte, and a PDU whose length ends it on the first FCS byte.
 """
 
 import argparse
@@ -75,14 +80,22 @@ def leaf(tag, value, mark=None, form=0):
     return node
 
 
-def pdu(form=0, ints=5, extra=None, drop=None, member3=None, nested_tag=0xA2):
+def nested():
+    """A structure that holds the nested member as its element 0."""
+    return Tlv(0xA2, b"", 0, [leaf(0x83, b"\x01", "nest0")])
+
+
+def pdu(form=0, ints=5, extra=None, drop=None, member3=None, nested_tag=0xA2, data=None,
+        holder=None):
     booleans = [leaf(0x83, bytes([index & 1]), f"bool{index}") for index in range(8)]
     if member3 is not None:
         booleans[3] = member3
     structure = Tlv(nested_tag, b"", 0,
                     [leaf(0x83, b"\x01", "nest0"), leaf(0x84, b"\x03\x00"),
                      leaf(0x83, b"\x00", "nest1"), leaf(0x83, b"\x01", "nest2")])
-    dataset = Tlv(0xAB, b"", form, booleans + [structure, leaf(0x85, b"\x07")])
+    if data is None:
+        data = booleans + [structure, leaf(0x85, b"\x07")]
+    dataset = Tlv(0xAB, b"", form, data)
 
     def integer(tag, mark, value):
         if ints == 5:
@@ -107,6 +120,10 @@ def pdu(form=0, ints=5, extra=None, drop=None, member3=None, nested_tag=0xA2):
         elements = [element for element in elements if element.tag != drop]
     if extra is not None:
         elements.insert(6, extra)
+    # a PDU element that holds the nested structure instead of its own value
+    for element in elements:
+        if element.tag == holder:
+            element.children = [nested()]
     return Tlv(0x61, b"", form, elements)
 
 
@@ -161,6 +178,28 @@ def build():
     index = encoded.index(b"\x82\x12TBR_PEER")
     encoded[index + 1] = 0x80
     cases["bad_indefinite"] = frame_of(None, raw_pdu=bytes(encoded))
+    cases.update(nested_cases())
+    return cases
+
+
+def nested_cases():
+    cases = {}
+    tail = [leaf(0x83, b"\x00"), leaf(0x83, b"\x01")]
+    cases["nest_good"] = frame_of(pdu(data=[nested()] + tail))
+    # the dataset tag of the configuration selects the PDU element 0x87 or 0x88
+    cases["nest_in_87"] = frame_of(pdu(data=tail, holder=0x87))
+    cases["nest_in_88"] = frame_of(pdu(data=tail, holder=0x88))
+    # a structure of one byte that holds only the identifier of its element,
+    # followed by a boolean (0x83, a long-form length octet) or by an element
+    # whose identifier 0x04 reads as a short-form length
+    cases["nest_hdr_out"] = frame_of(pdu(data=[leaf(0xA2, b"\x83")] + tail))
+    cases["nest_hdr_out_short"] = frame_of(pdu(data=[leaf(0xA2, b"\x83"), leaf(0x04, b"\x00")]))
+    # the PDU length ends the PDU on the first FCS byte, where the walker
+    # meets the header of one more element
+    encoded = pdu(data=[nested()] + tail).encode(22, {})
+    assert encoded[1] < 0x7F and 22 + len(encoded) >= 60
+    stretched = bytes([0x61, encoded[1] + 1]) + encoded[2:]
+    cases["nest_pdu_into_fcs"] = frame_of(None, raw_pdu=stretched)
     return cases
 
 

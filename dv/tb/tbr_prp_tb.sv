@@ -274,6 +274,7 @@ module tbr_prp_tb;
       "sub_reconfig":     test_sub_reconfig();
       "sub_core_reset":   test_sub_core_reset();
       "sub_start_lost":   test_sub_start_lost();
+      "sub_nested_header": test_sub_nested_header();
       "mix_random":       test_mix_random();
       "cov_axil_errors":  test_cov_axil_errors();
       "cov_pub_readback": test_cov_pub_readback();

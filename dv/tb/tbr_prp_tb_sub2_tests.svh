@@ -469,3 +469,73 @@ task automatic test_sub_start_lost();
   check_sub_events();
   check_sub_counters();
 endtask
+
+// ===========================================================================
+// Element headers across the end of their parent
+// ===========================================================================
+
+// one member, index 0 of the structure at dataset element 0
+task automatic sub_config_nested(logic [7:0] dataset_tag);
+  logic [15:0] position[32];
+  foreach (position[index]) position[index] = '0;
+  position[0] = {1'b1, 7'd0, 8'd0};
+  sub_setup(SUB_INDEX, {GOOSE_GROUP, 16'h0, 16'h0, 16'h2001, 16'h0}, {
+            48'hFFFF_FFFF_FFFF, 16'h0, 16'h0, 16'hFFFF, 16'h0}, 1, position, 1, 8'h61,
+            dataset_tag);
+endtask
+
+// A malformed or cut-off frame between two good frames of one state: the
+// fault is counted and changes nothing, and the next copy is committed.
+// nest0 is the value byte of the member, patched from booleans[8].
+task automatic sub_fault_between(string good, string fault, bit prp, logic [31:0] stnum,
+                                 inout logic [31:0] sqnum, inout logic [15:0] seq);
+  sub_send(goose_frame(good, stnum, sqnum, 2000, 11'h100), 1, seq);
+  seq++;
+  sqnum++;
+  $display("[%0.3f ns] %s between copies of %s", $realtime, fault, good);
+  sub_send(goose_frame(fault, stnum, sqnum, 2000, 11'h000), prp, seq);
+  if (prp) seq++;
+  check_sub_counters();
+  check_sub_status();
+  sub_send(goose_frame(good, stnum, sqnum, 2000, 11'h000), 1, seq);
+  seq++;
+  sqnum++;
+  check_sub_status();
+  check_sub_events();
+endtask
+
+task automatic test_sub_nested_header();
+  logic [15:0] seq;
+  logic [31:0] sqnum;
+  seq   = 16'h0600;
+  sqnum = 0;
+
+  // allData element 0 is a structure of one byte that holds only an
+  // identifier, so the length octet of that element lies outside it
+  sub_config_nested(8'hAB);
+  sub_fault_between("nest_good", "nest_hdr_out", 1, 30, sqnum, seq);
+  sub_fault_between("nest_good", "nest_hdr_out_short", 1, 30, sqnum, seq);
+
+  // the PDU ends on the first FCS byte; the frame goes without RCT so that
+  // the FCS follows the PDU
+  sub_fault_between("nest_good", "nest_pdu_into_fcs", 0, 30, sqnum, seq);
+  check(model.supervision.counted("CNT_MALFORMED") == 2
+        && model.supervision.counted("CNT_CUTOFF") == 1,
+        "stimulus: the model's outcomes differ from the outcome table");
+
+  // the dataset tag 0x87 or 0x88 selects a one-byte primitive element of
+  // the PDU in sub_base, and the nested structure in nest_in_87 or nest_in_88
+  sub_config_nested(8'h87);
+  sqnum = 0;
+  sub_fault_between("nest_in_87", "sub_base", 1, 31, sqnum, seq);
+  sub_config_nested(8'h88);
+  sqnum = 0;
+  sub_fault_between("nest_in_88", "sub_base", 1, 32, sqnum, seq);
+  check(model.supervision.counted("CNT_MALFORMED") == 4
+        && model.supervision.counted("CNT_CUTOFF") == 1 && model.supervision.commits == 10,
+        "stimulus: the model's outcomes differ from the outcome table");
+  drain();
+  check_sub_status();
+  check_sub_events();
+  check_sub_counters();
+endtask
