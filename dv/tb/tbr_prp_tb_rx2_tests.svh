@@ -649,3 +649,78 @@ task automatic test_rx_last_stamp();
   check_last_stamp(0, late, "after a frame on port B");
   drain();
 endtask
+
+// ===========================================================================
+// A window jump and a copy behind it, decided in one cycle
+// ===========================================================================
+
+// The drivers end copies on one edge in no fixed order, while the block
+// decides port A first; the model therefore takes port B's copy after A's.
+task automatic send_same_end(bytes_t frame_a, bytes_t frame_b, string tag, real b_later_ns = 0.0);
+  gmii_rx_item item_a;
+  gmii_rx_item item_b;
+  realtime     start;
+  start             = $realtime + 20.0;
+  item_a            = make_item(frame_a, tag);
+  item_b            = make_item(frame_b, tag);
+  item_a.not_before = start;
+  item_b.not_before = start + b_later_ns;
+  if (b_later_ns == 0.0) rx_driver[1].listener = null;
+  rx_driver[0].push(item_a);
+  rx_driver[1].push(item_b);
+  wait_item_done(item_a);
+  wait_item_done(item_b);
+  if (b_later_ns == 0.0) begin
+    rx_driver[1].listener = model;
+    check(item_a.t_end == item_b.t_end, $sformatf(
+          "stimulus: %s copies ended at %0.3f and %0.3f ns", tag, item_a.t_end, item_b.t_end));
+    model.frame_end(item_b);
+  end
+endtask
+
+// Each variant starts from a core reset, so that node X's pair is the first
+// good PRP frame after it. Port A's frame moves base by 'jump' (row C4) in
+// the cycle in which port B's copy of the old number ends; with a jump of 64
+// or more that copy lies behind the window (C5) and is delivered again.
+task automatic test_rx_dd_same_cycle();
+  int  jumps  [4] = '{64, 65, 63, 64};
+  real later  [4] = '{0.0, 0.0, 0.0, 960.0};
+  for (int variant = 0; variant < 4; variant++) begin
+    int          node;
+    logic [15:0] first;
+    logic [15:0] ahead;
+    logic [63:0] key;
+    string       what;
+    node  = 900 + variant;
+    first = 16'(1000 * (variant + 1));
+    ahead = first + 16'(jumps[variant]);
+    what  = $sformatf("jump of %0d, LAN B %0.0f ns later", jumps[variant], later[variant]);
+    if (variant > 0) begin
+      core_reset(rng.range(1, 8));
+      wait_ns(1500.0);
+    end
+    $display("[%0.3f ns] %s", $realtime, what);
+
+    // the pair in the same cycle (N1, C1), then the jump on A and the old
+    // number on B; one frame on the wire takes 960 ns with its gap
+    send_same_end(prp_frame(node, first, 0, 100), prp_frame(node, first, 1, 100), "pair");
+    wait_ns(2000.0);
+    send_same_end(prp_frame(node, ahead, 0, 100), prp_frame(node, first, 1, 100), "jump",
+                  later[variant]);
+    drain();
+    check_counters();
+
+    // host copies and counters as the rows give them
+    key = {node_mac(node), first};
+    check(scoreboard.prp_delivered.exists(key) && scoreboard.prp_delivered[key] == (
+          jumps[variant] >= 64 ? 2 : 1), $sformatf(
+          "%s: RCT %0d reached the host %0d times", what, first,
+          scoreboard.prp_delivered.exists(key) ? scoreboard.prp_delivered[key] : 0));
+    key = {node_mac(node), ahead};
+    check(scoreboard.prp_delivered.exists(key) && scoreboard.prp_delivered[key] == 1, $sformatf(
+          "%s: RCT %0d did not reach the host once", what, ahead));
+    reg_expect("DD.NODE_NEW", 1);
+    reg_expect("DD.DUPLICATE", jumps[variant] >= 64 ? 1 : 2);
+    reg_expect("DD.OUT_OF_WINDOW", jumps[variant] >= 64 ? 1 : 0);
+  end
+endtask
