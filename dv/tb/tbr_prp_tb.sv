@@ -65,6 +65,12 @@ module tbr_prp_tb;
       gmii_half[index] = GMII_HALF_NS * (1.0 + gmii_ppm[index] * 1.0e-6);
       $display("clock %s: %0.1f ppm, half period %0.6f ns, phase %0.3f ns", names[index],
                gmii_ppm[index], gmii_half[index], gmii_phase[index]);
+
+      // a clock held from time zero, until the test releases it
+      if ($test$plusargs({"held_", names[index]})) begin
+        gmii_hold[index] = 1;
+        $display("clock %s: held from time zero", names[index]);
+      end
     end
     fork
       forever #(CORE_HALF_NS) core_clk = ~core_clk;

@@ -46,7 +46,8 @@ endtask
 // Resets
 // ===========================================================================
 
-// every domain starts in reset and leaves it at its own random edge
+// Every domain starts in reset and leaves it at its own random edge. A
+// domain whose clock is held stays in reset until the test releases it.
 task automatic power_on_reset();
   core_rst_n    = 1'b0;
   rx_a_if.rst_n = 1'b0;
@@ -61,19 +62,19 @@ task automatic power_on_reset();
       core_rst_n <= 1'b1;
       model.core_released($realtime);
     end
-    begin
+    if (!gmii_hold[RX_A]) begin
       repeat (rng.range(2, 12)) @(posedge rx_clk_a);
       rx_a_if.rst_n <= 1'b1;
     end
-    begin
+    if (!gmii_hold[RX_B]) begin
       repeat (rng.range(2, 12)) @(posedge rx_clk_b);
       rx_b_if.rst_n <= 1'b1;
     end
-    begin
+    if (!gmii_hold[TX_A]) begin
       repeat (rng.range(2, 12)) @(posedge tx_clk_a);
       tx_a_if.rst_n <= 1'b1;
     end
-    begin
+    if (!gmii_hold[TX_B]) begin
       repeat (rng.range(2, 12)) @(posedge tx_clk_b);
       tx_b_if.rst_n <= 1'b1;
     end
