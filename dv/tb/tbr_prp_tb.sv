@@ -273,6 +273,7 @@ module tbr_prp_tb;
       "rx_time_steps":    test_rx_time_steps();
       "rx_dd_late_pair":  test_rx_dd_late_pair();
       "rx_dd_same_cycle": test_rx_dd_same_cycle();
+      "rx_clock_late":    test_rx_clock_late();
       "ring_full":        test_ring_full();
       "rx_irq":           test_rx_irq();
       "rx_last_stamp":    test_rx_last_stamp();

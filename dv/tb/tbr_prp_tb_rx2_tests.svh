@@ -724,3 +724,74 @@ task automatic test_rx_dd_same_cycle();
     reg_expect("DD.OUT_OF_WINDOW", jumps[variant] >= 64 ? 1 : 0);
   end
 endtask
+
+// ===========================================================================
+// A receive clock that does not run at power-up
+// ===========================================================================
+
+// PRP, plain and subscribed frames on one port, all of them to the host
+task automatic late_clock_traffic(int port, int ordinal, inout logic [15:0] seq);
+  for (int index = 0; index < 6; index++) begin
+    void'(rx_driver[port].queue_frame(prp_frame(950, seq, port, 64 + 8 * index), 7, 12, "prp"));
+    seq++;
+    void'(rx_driver[port].queue_frame(plain_frame(951, 8 * ordinal + index, 80), 7, 12, "plain"));
+  end
+  void'(rx_driver[port].queue_frame(sub_frame(3, 1, 32'(ordinal), 2000, 11'(ordinal * 9), 1, seq,
+                                              port), 7, 12, "sub"));
+  seq++;
+  wait_rx_idle();
+endtask
+
+// The test line holds one receive clock from time zero (+held_rx_a or
+// +held_rx_b) and starts from random state, because a node must work on one
+// LAN while the other LAN's PHY gives no receive clock. While that port's
+// clock is stopped and its reset low, it must deliver nothing and the other
+// LAN must work alone; once its clock runs and its reset has ended, the port
+// works as after any reset.
+task automatic test_rx_clock_late();
+  int          dead;
+  int          live;
+  logic [15:0] seq;
+  gmii_rx_item item_a;
+  gmii_rx_item item_b;
+  check(gmii_hold[RX_A] != gmii_hold[RX_B], "stimulus: exactly one receive clock must be held");
+  dead = gmii_hold[RX_A] ? 0 : 1;
+  live = 1 - dead;
+  seq  = 16'h0100;
+  sub_config_base(3);
+
+  // the live LAN alone, while the other port's clock is stopped
+  for (int round = 0; round < 3; round++) begin
+    late_clock_traffic(live, round, seq);
+    wait_ns(3000.0);
+  end
+  drain();
+  check_counters();
+  check_all_subs(1);
+  check_sub_events();
+  check_sub_counters();
+  check(rx_driver[dead].sent == 0 && model.counted("RX_GOOD", dead) == 0,
+        "stimulus: frames sent on the stopped port");
+
+  // the clock starts and the port leaves its reset
+  if (dead == 0) gmii_hold[RX_A] = 0;
+  else gmii_hold[RX_B] = 0;
+  rx_reset(dead, rng.range(2, 12));
+  wait_ns(1500.0);
+
+  // the port now works on its own and in pairs
+  late_clock_traffic(dead, 3, seq);
+  for (int index = 0; index < 6; index++) begin
+    send_pair(952, 16'(index), 64 + 40 * index, real'(rng.range(-200, 200)), item_a, item_b);
+    wait_item_done(item_a);
+    wait_item_done(item_b);
+  end
+  sub_pair(3, 2, 0, 11'h2A5, seq, 0.0, item_a, item_b);
+  seq++;
+  drain();
+  check(model.counted("RX_GOOD", dead) > 0, "stimulus: no good frame on the started port");
+  check_counters();
+  check_all_subs(1);
+  check_sub_events();
+  check_sub_counters();
+endtask
