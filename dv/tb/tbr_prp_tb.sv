@@ -65,6 +65,12 @@ module tbr_prp_tb;
       gmii_half[index] = GMII_HALF_NS * (1.0 + gmii_ppm[index] * 1.0e-6);
       $display("clock %s: %0.1f ppm, half period %0.6f ns, phase %0.3f ns", names[index],
                gmii_ppm[index], gmii_half[index], gmii_phase[index]);
+
+      // a clock held from time zero, until the test releases it
+      if ($test$plusargs({"held_", names[index]})) begin
+        gmii_hold[index] = 1;
+        $display("clock %s: held from time zero", names[index]);
+      end
     end
     fork
       forever #(CORE_HALF_NS) core_clk = ~core_clk;
@@ -253,6 +259,7 @@ module tbr_prp_tb;
       "tx_wrap":          test_tx_wrap();
       "tx_resets":        test_tx_resets();
       "tx_frames_sfd":    test_tx_frames_sfd();
+      "tx_reset_sfd":     test_tx_reset_sfd();
       "tx_express_load":  test_tx_express_load();
       "tx_full_size":     test_tx_full_size();
       "tx_outage":        test_tx_outage();
@@ -265,6 +272,8 @@ module tbr_prp_tb;
       "rx_reboot_skew":   test_rx_reboot_skew();
       "rx_time_steps":    test_rx_time_steps();
       "rx_dd_late_pair":  test_rx_dd_late_pair();
+      "rx_dd_same_cycle": test_rx_dd_same_cycle();
+      "rx_clock_late":    test_rx_clock_late();
       "ring_full":        test_ring_full();
       "rx_irq":           test_rx_irq();
       "rx_last_stamp":    test_rx_last_stamp();
@@ -273,6 +282,7 @@ module tbr_prp_tb;
       "sub_reconfig":     test_sub_reconfig();
       "sub_core_reset":   test_sub_core_reset();
       "sub_start_lost":   test_sub_start_lost();
+      "sub_nested_header": test_sub_nested_header();
       "mix_random":       test_mix_random();
       "cov_axil_errors":  test_cov_axil_errors();
       "cov_pub_readback": test_cov_pub_readback();
