@@ -747,6 +747,7 @@ package tbr_hsr_model_pkg;
     bit          bad;            // ends stomped, or is dropped before it starts
     bit          must_start;     // bad, but surely started: the stomp must be seen
     bit          may_refuse;     // admission may be refused by a full buffer
+    bit          may_end_first;  // from a receive backlog, may end before its verdict
     bit          measure;        // egress idle: SFD latency is measured
     bit          vlan;
     bit          oversize;
@@ -810,6 +811,7 @@ package tbr_hsr_model_pkg;
   //   host_q                   frames expected on AXI4-Stream RX, in verdict order
   //   counted(name, port)      counter of the register map (port -1: node)
   //   forward_of / deliver_of[item_key(item)]   decisions per received frame
+  //   from_backlog[item_key(item)]  frames whose forwarding may be dropped at their end
   //   port_up[q], buffer_may_fill, host_held    what the test knows
   class hsr_model extends rx_listener;
     hsr_clock          clock;
@@ -837,6 +839,7 @@ package tbr_hsr_model_pkg;
     int                ring_words [2];
     int                ring_frames[2];
     bit                host_held;          // the host takes nothing at the moment
+    bit                from_backlog[string];  // by item_key: released from a receive backlog
     int                unsent;             // local frames stored, not yet sent on every up port
 
     // counters by register name
@@ -1073,6 +1076,14 @@ package tbr_hsr_model_pkg;
         else forward = 1;
       end
       if (forward) expect_forward(item, view, good, oversize, what);
+
+      // The header record of a frame of at most 20 bytes (24 with a VLAN
+      // TPID) comes with its end word, so the frame ends before its verdict.
+      // The forward buffer drops and counts it if it was admitted.
+      if (!forward && !aborted && settings.fwd_enable && port_up[q]
+          && carried.size() <= (view.vlan ? 24 : 20)) begin
+        bump("FWD_DROPPED", p);
+      end
       last_forward = forward;
       forward_of[item_key(item)] = forward;
 
@@ -1119,7 +1130,9 @@ package tbr_hsr_model_pkg;
       entry.t_ready    = item.t_sfd + (view.vlan ? 22 : 18) * BYTE_NS + 120.0;
       entry.what       = $sformatf("%s forwarded to %s", what, port_name(1 - p));
       entry.may_refuse = buffer_may_fill && fill_bound(p, item.t_sfd) > FWD_ADMIT_FILL - 8;
-      entry.measure    = pending_tx(1 - p) == 0 && egress_idle(1 - p, item.t_sfd);
+      entry.may_end_first = from_backlog.exists(item_key(item));
+      entry.measure    = !entry.may_end_first && pending_tx(1 - p) == 0
+          && egress_idle(1 - p, item.t_sfd);
       // a bad frame long enough to have started on an idle port is stomped
       entry.must_start = !good && entry.measure && !entry.may_refuse
           && (item.t_end - item.t_sfd) > FWD_BOUND_NS + 200.0;
@@ -1273,6 +1286,7 @@ package tbr_hsr_model_pkg;
         entry = fwd_q[port][index];
         if (entry.sent || entry.skipped) continue;
         if (entry.bad && !entry.must_start && $realtime > entry.item.t_end + 3000.0) continue;
+        if (entry.may_end_first && $realtime > entry.item.t_end + 3000.0) continue;
         if (entry.may_refuse && $realtime > entry.item.t_end + 100000.0) continue;
         pending++;
       end
@@ -1592,11 +1606,12 @@ package tbr_hsr_model_pkg;
     endfunction
 
     // An expected frame that is not sent: a bad frame dropped before it
-    // started, or a frame a full buffer may have refused. A bad frame that a
-    // full buffer may have refused counts in one of the two counters.
+    // started, a frame of a receive backlog that ended before its verdict,
+    // or a frame a full buffer may have refused. A frame that may have been
+    // dropped or refused counts in one of the two counters.
     function bit skip(hsr_tx_expect entry);
       bit may_drop;
-      may_drop = entry.bad && !entry.must_start;
+      may_drop = entry.bad && !entry.must_start || entry.may_end_first;
       if (!may_drop && !entry.may_refuse) return 0;
       entry.skipped = 1;
       if (may_drop && entry.may_refuse) begin

@@ -166,14 +166,17 @@ endtask
 // Stimulus
 // ===========================================================================
 
-// a frame on a port, at the first idle moment from 'at' (absolute) on
+// A frame on a port, at the first idle moment from 'at' (absolute) on. The
+// preamble may be left out and the gap after the frame may be below the
+// minimum, down to one idle byte.
 function automatic gmii_rx_item send_frame(int port, bytes_t data, string tag = "",
-                                           realtime at = 0.0, int ifg = 12);
+                                           realtime at = 0.0, int ifg = 12, int preamble = 7);
   gmii_rx_item item;
   item            = new();
   item.data       = data;
   item.tag        = tag;
   item.ifg        = ifg;
+  item.preamble   = preamble;
   item.not_before = at;
   ring.enqueue(port, item);
   return item;
