@@ -1,5 +1,5 @@
 // =============================================================================
-// tbr_hsr_tb_fwd_tests.svh : cut-through, stomps, full buffers and latency
+// tbr_hsr_tb_fwd_tests.svh : cut-through, stomps, full buffers, latency and backlogs
 // =============================================================================
 
 // ===========================================================================
@@ -142,4 +142,91 @@ task automatic test_hsr_fwd_latency();
       end
     end
   end
+endtask
+
+// ===========================================================================
+// Forwarding after a receive backlog
+// ===========================================================================
+
+// Each round is a burst of one-byte frames without preamble, a few idle
+// bytes apart, and a tagged broadcast frame without preamble behind it. The
+// receive port releases them later as a backlog. A one-byte frame always
+// ends before its verdict and is dropped and counted. The tagged frame may
+// end before its verdict too: it may be dropped, and is then counted. The
+// normal frames behind the rounds must all be forwarded and delivered.
+// Twelve one-byte frames leave about 12 words in the 16-word receive FIFO,
+// so no round overflows it.
+task automatic backlog_rounds(int port, int rounds, int short_min, int short_max, int short_gap,
+                              int later);
+  int          other;
+  int          seq;
+  int          shorts_sent;
+  int          backlog;
+  int          total;
+  gmii_rx_item item;
+  gmii_rx_item last_item;
+  logic [31:0] forwarded;
+  logic [31:0] dropped;
+  logic [31:0] delivered;
+  other       = 1 - port;
+  seq         = 1000;
+  shorts_sent = 0;
+  add_ring_nodes(4);
+
+  // the rounds, queued back to back
+  for (int round = 0; round < rounds; round++) begin
+    int shorts;
+    int size;
+    shorts = rng.range(short_min, short_max);
+    size   = rng.range(64, 94);
+    for (int index = 0; index < shorts; index++) begin
+      bytes_t runt;
+      runt.push_back(8'(rng.range(0, 255)));
+      void'(send_frame(port, runt, $sformatf("round %0d one-byte frame %0d", round, index), 0.0,
+                       short_gap, 0));
+    end
+    shorts_sent += shorts;
+    item = send_frame(port, hsr_tagged_frame(BCAST, ring_mac(1 + round % 4), 16'(seq++), size,
+                                             other), $sformatf("round %0d tagged", round), 0.0,
+                      12, 0);
+    model.from_backlog[model.item_key(item)] = 1;
+    $display("round %0d: %0d one-byte frames %0d idle bytes apart, tagged frame of %0d bytes",
+             round, shorts, short_gap, size);
+  end
+
+  // normal frames at the minimum gap
+  for (int index = 0; index < later; index++) begin
+    last_item = send_frame(port, hsr_tagged_frame(BCAST, ring_mac(1 + index % 4), 16'(seq++),
+                                                  rng.range(64, 300), other),
+                           $sformatf("later %0d", index));
+  end
+  wait_done(last_item);
+  wait_idle();
+  drain();
+
+  // each frame forwarded once, or dropped and counted
+  backlog = shorts_sent + rounds;
+  total   = backlog + later;
+  reg_read(port == PORT_A ? "FORWARDED_A" : "FORWARDED_B", forwarded);
+  reg_read(port == PORT_A ? "FWD_DROPPED_A" : "FWD_DROPPED_B", dropped);
+  reg_read(port == PORT_A ? "DELIVERED_A" : "DELIVERED_B", delivered);
+  $display("port %s: %0d frames dropped of %0d in the backlog, %0d forwarded, %0d delivered",
+           port_name(port), dropped, backlog, forwarded, delivered);
+  check(dropped <= backlog, $sformatf("%0d frames dropped, only %0d came from a backlog", dropped,
+                                      backlog));
+  check(forwarded + dropped == total, $sformatf(
+        "%0d frames forwarded and %0d dropped, %0d received", forwarded, dropped, total));
+  check(forwarded >= later, $sformatf("%0d frames forwarded, %0d normal frames after the backlog",
+                                      forwarded, later));
+  check(delivered == rounds + later, $sformatf("%0d frames delivered to the host, %0d sent",
+                                               delivered, rounds + later));
+  check_delivered_once();
+endtask
+
+task automatic test_hsr_rx_backlog_a();
+  backlog_rounds(PORT_A, 6, 2, 12, 1, 20);
+endtask
+
+task automatic test_hsr_rx_backlog_b();
+  backlog_rounds(PORT_B, 6, 2, 12, 1, 20);
 endtask
