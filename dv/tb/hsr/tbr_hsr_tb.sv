@@ -226,6 +226,8 @@ module tbr_hsr_tb;
       "hsr_fwd_latency":    test_hsr_fwd_latency();
       "hsr_rx_backlog_a":   test_hsr_rx_backlog_a();
       "hsr_rx_backlog_b":   test_hsr_rx_backlog_b();
+      "hsr_rx_backlog_short_a": test_hsr_rx_backlog_short_a();
+      "hsr_rx_backlog_short_b": test_hsr_rx_backlog_short_b();
       "hsr_host_tx":        test_hsr_host_tx();
       "hsr_host_latency":   test_hsr_host_latency();
       "hsr_stamps":         test_hsr_stamps();

@@ -230,3 +230,13 @@ endtask
 task automatic test_hsr_rx_backlog_b();
   backlog_rounds(PORT_B, 6, 2, 12, 1, 20);
 endtask
+
+// one round of ten one-byte frames three idle bytes apart, at the receive
+// clock alignment that the test line sets
+task automatic test_hsr_rx_backlog_short_a();
+  backlog_rounds(PORT_A, 1, 10, 10, 3, 10);
+endtask
+
+task automatic test_hsr_rx_backlog_short_b();
+  backlog_rounds(PORT_B, 1, 10, 10, 3, 10);
+endtask
