@@ -34,6 +34,7 @@ module tbr_hsr_tb;
   real  gmii_phase[4];
   real  gmii_half [4];
   bit   gmii_hold [4];  // a held clock keeps its level
+  int   stopped_rx_port = -1;  // receive clock that does not run from power-up on
 
   task automatic run_clock(int index);
     #(gmii_phase[index]);
@@ -51,10 +52,16 @@ module tbr_hsr_tb;
   endtask
 
   // every GMII clock within ±100 ppm at a random phase, or as +ppm_* and
-  // +phase_* set them
+  // +phase_* set them; +rx_stopped=a or b holds that receive clock
   task automatic start_clocks();
     string names[4];
+    string stopped;
     names    = '{"rx_a", "rx_b", "tx_a", "tx_b"};
+    if ($value$plusargs("rx_stopped=%s", stopped)) begin
+      stopped_rx_port = stopped == "b" ? RX_B : RX_A;
+      gmii_hold[stopped_rx_port] = 1;
+      $display("clock rx_%s: stopped from power-up on", stopped);
+    end
     core_clk = 1'b0;
     rx_clk_a = 1'b0;
     rx_clk_b = 1'b0;
@@ -246,6 +253,8 @@ module tbr_hsr_tb;
       "hsr_reset_rx_b":     test_hsr_reset_rx_b();
       "hsr_reset_tx_a":     test_hsr_reset_tx_a();
       "hsr_reset_tx_b":     test_hsr_reset_tx_b();
+      "hsr_powerup_rx_a":   test_hsr_powerup_rx_a();
+      "hsr_powerup_rx_b":   test_hsr_powerup_rx_b();
       default:              $fatal(1, "no test named %s", name);
     endcase
   endtask

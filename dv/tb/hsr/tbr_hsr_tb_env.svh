@@ -84,7 +84,8 @@ endtask
 // Resets
 // ===========================================================================
 
-// every domain starts in reset, the GMII domains leave it first
+// Every domain starts in reset, the GMII domains leave it first. A receive
+// clock stopped from power-up on keeps its reset low until start_rx_clock.
 task automatic power_on_reset();
   core_rst_n    = 1'b0;
   rx_a_if.rst_n = 1'b0;
@@ -100,12 +101,16 @@ task automatic power_on_reset();
       model.core_released($realtime);
     end
     begin
-      repeat (rng.range(2, 4)) @(posedge rx_clk_a);
-      rx_a_if.rst_n <= 1'b1;
+      if (stopped_rx_port != PORT_A) begin
+        repeat (rng.range(2, 4)) @(posedge rx_clk_a);
+        rx_a_if.rst_n <= 1'b1;
+      end
     end
     begin
-      repeat (rng.range(2, 4)) @(posedge rx_clk_b);
-      rx_b_if.rst_n <= 1'b1;
+      if (stopped_rx_port != PORT_B) begin
+        repeat (rng.range(2, 4)) @(posedge rx_clk_b);
+        rx_b_if.rst_n <= 1'b1;
+      end
     end
     begin
       repeat (rng.range(2, 4)) @(posedge tx_clk_a);
@@ -135,6 +140,20 @@ task automatic core_reset(int cycles);
   model.core_released($realtime);
   wait_ns(1500.0);
   configure_node();
+endtask
+
+// the receive clock stopped since power-up starts, and its reset ends
+// after the given number of its edges
+task automatic start_rx_clock(int port, int cycles);
+  gmii_hold[port == PORT_A ? RX_A : RX_B] = 0;
+  if (port == PORT_A) begin
+    repeat (cycles) @(posedge rx_clk_a);
+    rx_a_if.rst_n <= 1'b1;
+  end else begin
+    repeat (cycles) @(posedge rx_clk_b);
+    rx_b_if.rst_n <= 1'b1;
+  end
+  model.rx_reset_end[port] = $realtime;
 endtask
 
 task automatic rx_reset(int port, int cycles);

@@ -1,5 +1,5 @@
 // =============================================================================
-// tbr_hsr_tb_reset_tests.svh : reset of each clock domain alone in mid-traffic
+// tbr_hsr_tb_reset_tests.svh : domain resets and power-up with a stopped receive clock
 // =============================================================================
 
 // ===========================================================================
@@ -621,4 +621,113 @@ endtask
 
 task automatic test_hsr_reset_tx_b();
   reset_tx(PORT_B);
+endtask
+
+// ===========================================================================
+// Power-up with one receive clock stopped
+// ===========================================================================
+
+// counters of the receive events of a port, as opposed to its transmit
+string receive_counter_names[13] = '{
+    "RECEIVED",
+    "FORWARDED",
+    "OWN_REMOVED",
+    "FWD_DUP",
+    "HOST_DUP",
+    "NOT_ADMITTED",
+    "UNTAGGED",
+    "LSDU_ERR",
+    "CRC_ERR",
+    "RING_DROP",
+    "DELIVERED",
+    "FWD_DROPPED",
+    "OVERSIZE_CUT"
+};
+
+// the port has received nothing: no receive count, an empty forward
+// buffer and an empty host ring
+task automatic check_port_silent(int port, string when);
+  logic [31:0] value;
+  foreach (receive_counter_names[index]) begin
+    string name;
+    name = model.counter_name(receive_counter_names[index], port);
+    reg_read(name, value);
+    check(value == 0, $sformatf("%s: %s reads %0d", when, name, value));
+  end
+  reg_read("FWD_FILL", value);
+  check((port == PORT_A ? value[11:0] : value[27:16]) == 0, $sformatf(
+        "%s: FWD_FILL reads %08x, the buffer of port %s is not empty", when, value,
+        port_name(port)));
+  reg_read(port == PORT_A ? "RING_STATUS_A" : "RING_STATUS_B", value);
+  check(value == 0, $sformatf("%s: RING_STATUS_%s reads %08x", when, port_name(port), value));
+endtask
+
+// frames of every address class on a port, each after the one before it
+task automatic powerup_traffic(int port, int count, int first_seq);
+  logic [47:0] destinations[3];
+  destinations = '{BCAST, OWN_MAC, OTHER_MAC};
+  for (int index = 0; index < count; index++) begin
+    bytes_t      frame;
+    gmii_rx_item item;
+    if (index % 4 == 3) begin
+      frame = plain_frame(BCAST, ring_mac(1 + index % 4), index, rng.range(64, 400));
+    end else begin
+      frame = hsr_tagged_frame(destinations[index % 4], ring_mac(1 + index % 4),
+                               16'(first_seq + index), rng.range(64, 600), 1 - port);
+    end
+    item = send_frame(port, frame, "power-up traffic");
+    wait_done(item);
+    wait_ns(real'(rng.range(200, 2000)));
+  end
+endtask
+
+// The core leaves reset while the receive clock of port P has not ticked
+// since power-up and its receive reset is low; the seed of the test line
+// draws the node's power-up state. While the clock is stopped port P
+// delivers nothing and port Q works. Once the clock runs and the reset ends,
+// port P works as after any reset.
+task automatic powerup_rx_stopped(int port);
+  int other;
+  other = 1 - port;
+  check(stopped_rx_port == port, $sformatf(
+        "stimulus: the receive clock of port %s is stopped from power-up on", port_name(port)));
+  ring.closed = 0;
+  add_ring_nodes(4);
+  check_port_silent(port, "after the core reset");
+
+  // port Q and the host while the clock of P is stopped
+  void'(host_send(host_bytes(BCAST, 200, 1)));
+  powerup_traffic(other, 12, 100);
+  void'(host_send(host_bytes(OTHER_MAC, 400, 2), 1));
+  powerup_traffic(other, 12, 200);
+  wait_idle();
+  check_port_silent(port, "receive clock stopped");
+
+  // the clock starts under reset, and the reset ends
+  wait_ns(real'(rng.range(1000, 10000)));
+  start_rx_clock(port, rng.range(4, 12));
+  wait_ns(1500.0);
+  check_port_silent(port, "after the receive reset");
+
+  // both ports, and pairs of the ring nodes
+  row(port, hsr_tagged_frame(BCAST, ring_mac(1), 16'd300, 100, other), "broadcast", 1, 1);
+  row(port, hsr_tagged_frame(OWN_MAC, ring_mac(2), 16'd301, 80, other), "to the node", 0, 1);
+  row(port, hsr_tagged_frame(OTHER_MAC, ring_mac(3), 16'd302, 120, other), "to another node",
+      1, 0);
+  row(port, plain_frame(BCAST, ring_mac(4), 5, 90), "untagged broadcast", 0, 1);
+  powerup_traffic(port, 8, 400);
+  for (int index = 0; index < 8; index++) begin
+    send_pair(1 + index % 4, index % 2 ? BCAST : OTHER_MAC, rng.range(64, 400),
+              real'(rng.range(-1500, 1500)), 500 + index);
+    wait_ns(real'(rng.range(1500, 3000)));
+  end
+  wait_idle();
+endtask
+
+task automatic test_hsr_powerup_rx_a();
+  powerup_rx_stopped(PORT_A);
+endtask
+
+task automatic test_hsr_powerup_rx_b();
+  powerup_rx_stopped(PORT_B);
 endtask
