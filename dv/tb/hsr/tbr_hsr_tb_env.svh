@@ -84,7 +84,8 @@ endtask
 // Resets
 // ===========================================================================
 
-// every domain starts in reset, the GMII domains leave it first
+// Every domain starts in reset, the GMII domains leave it first. A receive
+// clock stopped from power-up on keeps its reset low until start_rx_clock.
 task automatic power_on_reset();
   core_rst_n    = 1'b0;
   rx_a_if.rst_n = 1'b0;
@@ -100,12 +101,16 @@ task automatic power_on_reset();
       model.core_released($realtime);
     end
     begin
-      repeat (rng.range(2, 4)) @(posedge rx_clk_a);
-      rx_a_if.rst_n <= 1'b1;
+      if (stopped_rx_port != PORT_A) begin
+        repeat (rng.range(2, 4)) @(posedge rx_clk_a);
+        rx_a_if.rst_n <= 1'b1;
+      end
     end
     begin
-      repeat (rng.range(2, 4)) @(posedge rx_clk_b);
-      rx_b_if.rst_n <= 1'b1;
+      if (stopped_rx_port != PORT_B) begin
+        repeat (rng.range(2, 4)) @(posedge rx_clk_b);
+        rx_b_if.rst_n <= 1'b1;
+      end
     end
     begin
       repeat (rng.range(2, 4)) @(posedge tx_clk_a);
@@ -137,6 +142,20 @@ task automatic core_reset(int cycles);
   configure_node();
 endtask
 
+// the receive clock stopped since power-up starts, and its reset ends
+// after the given number of its edges
+task automatic start_rx_clock(int port, int cycles);
+  gmii_hold[port == PORT_A ? RX_A : RX_B] = 0;
+  if (port == PORT_A) begin
+    repeat (cycles) @(posedge rx_clk_a);
+    rx_a_if.rst_n <= 1'b1;
+  end else begin
+    repeat (cycles) @(posedge rx_clk_b);
+    rx_b_if.rst_n <= 1'b1;
+  end
+  model.rx_reset_end[port] = $realtime;
+endtask
+
 task automatic rx_reset(int port, int cycles);
   if (port == 0) begin
     @(posedge rx_clk_a);
@@ -166,14 +185,17 @@ endtask
 // Stimulus
 // ===========================================================================
 
-// a frame on a port, at the first idle moment from 'at' (absolute) on
+// A frame on a port, at the first idle moment from 'at' (absolute) on. The
+// preamble may be left out and the gap after the frame may be below the
+// minimum, down to one idle byte.
 function automatic gmii_rx_item send_frame(int port, bytes_t data, string tag = "",
-                                           realtime at = 0.0, int ifg = 12);
+                                           realtime at = 0.0, int ifg = 12, int preamble = 7);
   gmii_rx_item item;
   item            = new();
   item.data       = data;
   item.tag        = tag;
   item.ifg        = ifg;
+  item.preamble   = preamble;
   item.not_before = at;
   ring.enqueue(port, item);
   return item;
