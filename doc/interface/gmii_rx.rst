@@ -14,6 +14,8 @@ Ports
 
 The table lists the ports. The parameter ``LAN_ID`` (``LAN_ID_A`` or
 ``LAN_ID_B``) names the port in assertion messages and has no other effect.
+The parameter ``SOF_SPACING`` (default ``CLS_LAT_MAX``) sets the start-word
+spacing of section "Frame-end record".
 
 .. list-table::
    :header-rows: 1
@@ -209,11 +211,14 @@ the verdict. The core side holds back an end word to keep this spacing, so at
 most one frame-end record per port is outstanding in the units behind it. With
 frames of 64 bytes or more the spacing never delays a word.
 
-The start word of a frame reaches ``o_word`` more than ``CLS_LAT_MAX`` cycles
-after the header extract of the previous frame, so the classification result
-of a frame is always out before the next frame starts. The core side holds
-back a start word to keep this spacing. This delays a word only when words
-have queued in the FIFO, and never with frames of 64 bytes or more.
+The start word of a frame reaches ``o_word`` more than ``SOF_SPACING`` cycles
+after the header extract of the previous frame. With the default of
+``CLS_LAT_MAX``, the classification result of a frame is always out before the
+next frame starts. Two header extracts of one port are at least
+``SOF_SPACING`` + 1 cycles apart, because a frame's header extract never comes
+before its start word. The core side holds back a start word to keep this
+spacing. This delays a word only when words have queued in the FIFO, and
+never with frames of 64 bytes or more.
 
 Ingress time stamp
 ~~~~~~~~~~~~~~~~~~

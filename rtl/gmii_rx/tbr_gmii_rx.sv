@@ -6,7 +6,12 @@ module tbr_gmii_rx
   import tbr_pkg::*;
   import tbr_gmii_rx_pkg::*;
 #(
-    parameter logic [3:0] LAN_ID = LAN_ID_A
+    parameter logic [3:0] LAN_ID = LAN_ID_A,
+
+    // A start word leaves more than SOF_SPACING cycles after the previous
+    // header. The default lets the classification of that header out before
+    // the next frame starts.
+    parameter int unsigned SOF_SPACING = CLS_LAT_MAX
 ) (
     // rx domain
     input logic       i_rx_clk,
@@ -94,7 +99,8 @@ module tbr_gmii_rx
   );
 
   tbr_gmii_rx_core #(
-      .LAN_ID(LAN_ID)
+      .LAN_ID     (LAN_ID),
+      .SOF_SPACING(SOF_SPACING)
   ) u_core (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -6,7 +6,9 @@ module tbr_gmii_rx_core
   import tbr_pkg::*;
   import tbr_gmii_rx_pkg::*;
 #(
-    parameter logic [3:0] LAN_ID = LAN_ID_A
+    parameter  logic        [3:0] LAN_ID        = LAN_ID_A,
+    parameter  int unsigned       SOF_SPACING   = CLS_LAT_MAX,
+    localparam int unsigned       SOF_SPACING_W = $clog2(SOF_SPACING + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -318,6 +320,8 @@ module tbr_gmii_rx_core
   initial begin
     assert (LAN_ID == LAN_ID_A || LAN_ID == LAN_ID_B)
     else $error("tbr_gmii_rx: LAN_ID %h is neither LAN A nor LAN B", LAN_ID);
+    assert (SOF_SPACING >= 1)
+    else $error("tbr_gmii_rx: SOF_SPACING %0d below 1", SOF_SPACING);
   end
 
   // no sof inside a frame, no word outside one
@@ -357,7 +361,7 @@ module tbr_gmii_rx_core
     o_end.valid |=> !o_end.valid [* END_SPACING - 1])
   else $error("LAN %h: frame-end records too close", LAN_ID);
 
-  // the classification of a header is out before the next frame starts
+  // a start word keeps the spacing after the previous header
   logic [SOF_SPACING_W:0] since_hdr_r;
 
   always_ff @(posedge i_clk) begin
@@ -370,6 +374,12 @@ module tbr_gmii_rx_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_word.valid && o_word.sof) |-> (since_hdr_r >= (SOF_SPACING_W + 1)'(SOF_SPACING)))
   else $error("LAN %h: start word too close to the previous header", LAN_ID);
+
+  // a header comes with or after its start word, so headers keep the spacing too
+  a_hdr_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hdr.valid |=> !o_hdr.valid [* SOF_SPACING])
+  else $error("LAN %h: headers too close", LAN_ID);
 
   // the decoded start and header slot follow the read stage
   logic [HDR_WORDS-1:0] slot_expect;

@@ -32,11 +32,6 @@ package tbr_gmii_rx_pkg;
   localparam int unsigned END_SPACING = 1 + DD_LAT_MAX + 7;
   localparam int unsigned END_SPACING_W = $clog2(END_SPACING);
 
-  // a start word leaves more than CLS_LAT_MAX cycles after the previous
-  // header, so the classification of that header is out before a frame starts
-  localparam int unsigned SOF_SPACING = CLS_LAT_MAX;
-  localparam int unsigned SOF_SPACING_W = $clog2(SOF_SPACING + 1);
-
   // ===========================================================================
   // FIFO word
   // ===========================================================================
