@@ -307,6 +307,15 @@ stomped the same way. When port Q goes down, the buffer is flushed. The
 details and the outcome of every meeting on the buffer are in
 ``doc/hsr/fwd.rst``.
 
+A burst of frames shorter than the standard allows, with gaps below its
+minimum, can build up a backlog in a receive port, which the port then
+releases one word per core cycle (``doc/interface/gmii_rx.rst``). A frame of
+the backlog whose end arrives before its forwarding verdict is dropped and
+counted in FWD_DROPPED_x. A frame whose start word arrives before the host
+verdict of the port's previous frame is not stored for the host, and a good
+frame for the host is then counted in RING_DROP_x. Every later frame is
+forwarded and delivered as usual.
+
 64-byte frames at the minimum gap are forwarded in both directions at once
 with no loss in bursts of up to 500,000 frames, while the host sends nothing
 and the egress clock is up to 200 ppm slower than the ingress clock. In a

@@ -85,7 +85,10 @@ The table lists the ports. All are in the core clock domain.
 The four request inputs are the four sources of the unit. A request is valid
 for one cycle. Two requests of one source must be at least 20 cycles apart;
 at line rate they are about 386 cycles apart. Any sources may request in the
-same cycle.
+same cycle. The receive ports of the node keep this spacing also while they
+empty a backlog of short frames. Their header extracts are at least 20 cycles
+apart (start-word spacing ``HSR_SOF_SPACING`` of 19 cycles), and their
+frame-end records at least 32 cycles apart.
 
 Accesses and verdicts
 =====================

@@ -159,9 +159,11 @@ Forwarding verdict
 
 Duplicate discard gives one verdict for every frame, in frame order,
 ``HSR_PARSE_LAT`` + ``HSR_HDR_LAT`` = 21 cycles after the header record of
-the frame. The unit counts the verdicts still owed to frames whose sof word
-it has seen. At each sof word it notes how many verdicts are owed to earlier
-frames, skips that many, and takes the next one as the verdict of the frame.
+the frame. It can do so because the receive port keeps the header records of
+one port at least ``HSR_HDR_LAT`` cycles apart (``doc/hsr/dd.rst``). The unit
+counts the verdicts still owed to frames whose sof word it has seen. At each
+sof word it notes how many verdicts are owed to earlier frames, skips that
+many, and takes the next one as the verdict of the frame.
 A verdict owed to an earlier frame arrives late only when the earlier frame
 ended before its verdict (next paragraph); with the receive port's spacing of
 frame ends at most one verdict is owed to earlier frames.
@@ -175,7 +177,9 @@ arrives before its verdict is discarded at its end and counted as dropped,
 because ``o_end_forwarded`` must be given at that time. With the header
 complete at byte 17 or 21 and a good frame at least 64 bytes long, this
 happens only when the receive port delivers words less than three cycles
-apart, which it does only while it empties a backlog of its FIFO.
+apart, which it does only while it empties a backlog of its FIFO. The verdict
+of a dropped frame is taken by no frame when it arrives, so the frames after
+it get their own verdicts and are forwarded as usual.
 
 Reader side
 ~~~~~~~~~~~

@@ -313,7 +313,11 @@ frame's host verdict is valid on ``i_host_verdict`` (V = E+22).
 
 A start word reaches the unit at least 20 byte times (about 92 cycles) after
 the previous end word when the sender keeps the minimum gap, so the busy time
-drops a frame only behind a gap shorter than the IEEE 802.3 minimum.
+drops a frame only behind a gap shorter than the IEEE 802.3 minimum. While a
+receive port empties a backlog, a start word can follow the previous end word
+by one cycle. The port's end records stay at least 32 cycles apart, so each
+request gets its verdict before the next request of the port, and the frames
+after a dropped one are written and committed as usual.
 
 Order
 ~~~~~

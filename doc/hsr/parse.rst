@@ -68,11 +68,13 @@ Let H be the cycle of ``i_hdr.valid`` and E the cycle of ``i_end.valid`` of a
 frame. ``o_hdr.valid`` is high for one cycle at H + 1 (``HSR_PARSE_LAT``) and
 ``o_end.valid`` for one cycle at E + 1, for every frame, whatever its status
 or the settings. ``tbr_gmii_rx`` gives every frame a header extract in or
-before the cycle of its end record, so H ≤ E. ``o_end.hdr`` holds the same
-header record that ``o_hdr`` carried, with ``valid`` cleared, including when
-H = E. The fields of ``o_hdr`` stay unchanged until the next header record,
-and those of ``o_end`` until the next end record. The count pulses of a frame
-are high in the cycle of its ``o_end.valid``.
+before the cycle of its end record, so H ≤ E. The header extract of the next
+frame comes after E, also while the port empties a backlog, because it never
+comes before that frame's start word. ``o_end.hdr`` holds the same header
+record that ``o_hdr`` carried, with ``valid`` cleared, including when H = E.
+The fields of ``o_hdr`` stay unchanged until the next header record, and
+those of ``o_end`` until the next end record. The count pulses of a frame are
+high in the cycle of its ``o_end.valid``.
 
 The settings are sampled in cycle H. A change of ``i_cfg`` between H and E
 does not change the frame's end record.

@@ -51,6 +51,12 @@ package tbr_hsr_pkg;
   localparam int unsigned HSR_HDR_LAT   = 20;
   localparam int unsigned HSR_END_LAT   = 20;
 
+  // Duplicate discard takes a request of each source at most every
+  // HSR_HDR_LAT cycles. A start word leaves a receive port more than
+  // HSR_SOF_SPACING cycles after the previous header, so the header records
+  // of a port keep that spacing while it empties a backlog of short frames.
+  localparam int unsigned HSR_SOF_SPACING = HSR_HDR_LAT - 1;
+
   // ===========================================================================
   // Settings from the register unit
   // ===========================================================================

@@ -166,7 +166,8 @@ module tbr_hsr
   // ===========================================================================
 
   tbr_gmii_rx #(
-    .LAN_ID (LAN_ID_A)
+    .LAN_ID      (LAN_ID_A),
+    .SOF_SPACING (HSR_SOF_SPACING)
   ) u_gmii_rx_a (
     .i_rx_clk       (i_gmii_rx_clk_a),
     .i_rx_rst_n     (i_gmii_rx_rst_n_a),
@@ -183,7 +184,8 @@ module tbr_hsr
   );
 
   tbr_gmii_rx #(
-    .LAN_ID (LAN_ID_B)
+    .LAN_ID      (LAN_ID_B),
+    .SOF_SPACING (HSR_SOF_SPACING)
   ) u_gmii_rx_b (
     .i_rx_clk       (i_gmii_rx_clk_b),
     .i_rx_rst_n     (i_gmii_rx_rst_n_b),
@@ -433,6 +435,12 @@ module tbr_hsr
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // the receive ports space header and end records as duplicate discard needs
+  initial begin
+    assert ((HSR_SOF_SPACING + 1 >= HSR_HDR_LAT) && (tbr_gmii_rx_pkg::END_SPACING >= HSR_END_LAT))
+    else $error("tbr_hsr: receive record spacing below the duplicate-discard request spacing");
+  end
+
   // requests of the last HSR_HDR_LAT and HSR_END_LAT cycles, newest in bit 0
   logic [PORT_N-1:0][HSR_HDR_LAT-1:0] sva_hdr_r;
   logic [PORT_N-1:0][HSR_HDR_LAT-1:0] sva_admit_r;
