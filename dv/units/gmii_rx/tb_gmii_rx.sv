@@ -4,9 +4,14 @@
 
 `timescale 1fs / 1fs
 
-module tb_gmii_rx;
-
+module tb_gmii_rx
   import tbr_pkg::*;
+#(
+    // start-word spacing of the ports, and the header spacing that the units
+    // behind them need
+    parameter int unsigned SOF_SPACING = CLS_LAT_MAX,
+    parameter int unsigned HDR_SPACING = CLS_LAT_MAX + 1
+);
 
   // 575 MHz core clock in femtoseconds
   localparam longint unsigned CORE_HALF = 64'd869_565;
@@ -49,8 +54,10 @@ module tb_gmii_rx;
   // ===========================================================================
 
   tb_gmii_rx_port #(
-      .PORT  (0),
-      .LAN_ID(LAN_ID_A)
+      .PORT       (0),
+      .LAN_ID     (LAN_ID_A),
+      .SOF_SPACING(SOF_SPACING),
+      .HDR_SPACING(HDR_SPACING)
   ) u_port_a (
       .seed            (seed_a),
       .core_clk        (core_clk),
@@ -68,8 +75,10 @@ module tb_gmii_rx;
   );
 
   tb_gmii_rx_port #(
-      .PORT  (1),
-      .LAN_ID(LAN_ID_B)
+      .PORT       (1),
+      .LAN_ID     (LAN_ID_B),
+      .SOF_SPACING(SOF_SPACING),
+      .HDR_SPACING(HDR_SPACING)
   ) u_port_b (
       .seed            (seed_b),
       .core_clk        (core_clk),

@@ -7,8 +7,10 @@
 module tb_gmii_rx_port
   import tbr_pkg::*;
 #(
-    parameter int unsigned       PORT   = 0,
-    parameter logic        [3:0] LAN_ID = LAN_ID_A
+    parameter int unsigned       PORT        = 0,
+    parameter logic        [3:0] LAN_ID      = LAN_ID_A,
+    parameter int unsigned       SOF_SPACING = CLS_LAT_MAX,
+    parameter int unsigned       HDR_SPACING = CLS_LAT_MAX + 1
 ) (
     input  int unsigned seed,
     input  logic        core_clk,
@@ -113,7 +115,8 @@ module tb_gmii_rx_port
   end
 
   tbr_gmii_rx #(
-      .LAN_ID(LAN_ID)
+      .LAN_ID     (LAN_ID),
+      .SOF_SPACING(SOF_SPACING)
   ) u_dut (
       .i_rx_clk      (rx_clk),
       .i_rx_rst_n    (rx_rst_n),
@@ -171,6 +174,10 @@ module tb_gmii_rx_port
   bit              moving_offsets = 1'b1;
   bit              short_gaps = 1'b0;
   int unsigned     runt_run = 0;
+  int unsigned     round_left = 0;
+  bit              round_close = 1'b0;
+  int unsigned     normal_left = 0;
+  int unsigned     rounds_done = 0;
 
   initial begin
     errors           = 0;
@@ -479,6 +486,35 @@ module tb_gmii_rx_port
         runt_run++;
       end
     end
+    // rounds of two to twelve one-byte frames with one idle byte and no
+    // preamble, each closed by a frame of 64 to 94 bytes with the same gap,
+    // and up to three frames at the standard gap before the next round
+    if (mode == "rounds") begin
+      p.bad_crc  = 1'b0;
+      p.truncate = -1;
+      p.er_index = -1;
+      p.pre_kind = 0;
+      if (round_left == 0 && !round_close && normal_left == 0) round_left = $urandom_range(2, 12);
+      if (round_left > 0) begin
+        p.length   = 1;
+        p.gap      = 0;
+        p.preamble = 0;
+        round_left--;
+        round_close = (round_left == 0);
+      end else if (round_close) begin
+        p.length    = $urandom_range(64, 94);
+        p.gap       = 0;
+        p.preamble  = 0;
+        round_close = 1'b0;
+        normal_left = $urandom_range(0, 3);
+        rounds_done++;
+      end else begin
+        p.length   = $urandom_range(64, 200);
+        p.gap      = 12;
+        p.preamble = 7;
+        normal_left--;
+      end
+    end
     if (mode == "resets" && $urandom_range(0, 5) == 0) begin
       p.rx_reset_at  = $urandom_range(0, p.length);
       p.rx_reset_len = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(2, 20);
@@ -493,8 +529,8 @@ module tb_gmii_rx_port
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 300;
     #1;
     void'($urandom(seed + 1));
-    moving_offsets = (mode != "tight") && (mode != "runts");
-    short_gaps     = (mode == "runts");
+    moving_offsets = (mode != "tight") && (mode != "runts") && (mode != "rounds");
+    short_gaps     = (mode == "runts") || (mode == "rounds");
     if (!moving_offsets) phy_delay = 16'($urandom_range(0, 3000));
     wait (start);
     repeat (3) @(negedge rx_clk);
@@ -691,9 +727,8 @@ module tb_gmii_rx_port
       if (word.valid) begin
         if (word.sof) begin
           check(!got_open, "sof inside a frame");
-          // the classification of the previous header is out before a frame starts
           if (hdr_seen)
-            check(core_cycle - last_hdr_cycle > CLS_LAT_MAX, $sformatf(
+            check(core_cycle - last_hdr_cycle > SOF_SPACING, $sformatf(
                   "start word %0d cycles after the previous header", core_cycle - last_hdr_cycle));
           got.delete();
           got_open  = 1'b1;
@@ -704,6 +739,9 @@ module tb_gmii_rx_port
         end
         if (hdr.valid) begin
           check(!got_hdr, "second header in a frame");
+          if (hdr_seen)
+            check(core_cycle - last_hdr_cycle >= HDR_SPACING, $sformatf(
+                  "header %0d cycles after the previous one", core_cycle - last_hdr_cycle));
           got_hdr        = 1'b1;
           got_hdr_word   = got_words;
           got_hdr_value  = hdr;
@@ -748,6 +786,7 @@ module tb_gmii_rx_port
     if (mode == "overflow") begin
       check(overflowed > 0 && late_stamps > 0, "no frame overflowed or was stamped after a stall");
     end
+    if (mode == "rounds") check(rounds_done >= 20, $sformatf("%0d rounds sent", rounds_done));
     if (mode == "frames") begin
       check(bad_status > 0 && tagged_frames > 0, "frame mix without errors or tags");
       check(borrow_stamps > 0, "no stamp borrowed from the seconds");
