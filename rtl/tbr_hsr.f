@@ -10,6 +10,7 @@ rtl/dd/tbr_dd_pkg.sv
 rtl/dd/tbr_dd_window.sv
 rtl/tx/tbr_tx_pkg.sv
 rtl/tx/tbr_tx_mac.sv
+rtl/tx/tbr_tx_port_state.sv
 rtl/tx/tbr_tx_stamp.sv
 rtl/regs/tbr_regs_map_pkg.sv
 rtl/regs/tbr_regs_pkg.sv

@@ -62,29 +62,22 @@ module tbr_hsr_tx
   // Declarations
   // ===========================================================================
 
-  localparam int unsigned ALIVE_W = $clog2(ALIVE_CYCLES + 1);
   localparam logic LAN_ID = (PORT == PORT_B);
-  localparam int unsigned FLAG_STAGES = 2;
-  localparam int unsigned TX_RST_STAGES = FLAG_STAGES + 1;
 
   // flags from the transmit side
   logic                           req_toggle;
   logic                           sfd_toggle;
   logic                           underrun_toggle;
   logic                           clk_toggle;
-  logic            [         3:0] flag_sync;
-  logic            [         3:0] flag_prev_r;
-  logic            [         3:0] flag_edge;
-  logic            [ ALIVE_W-1:0] alive_cnt_r;
-  logic                           clk_alive;
-  logic                           tx_rst_sync_n;
 
   // port state
-  logic                           up_r;
-  logic                           fifo_rst_r;
-  logic                           cause_down;
-  logic                           going_down;
+  logic                           up;
+  logic                           unused_down;
   logic                           flush;
+  logic                           unused_clk_alive;
+  logic                           request;
+  logic                           sfd;
+  logic                           underrun;
 
   // heads
   logic                           exp_fetch_r;
@@ -144,85 +137,36 @@ module tbr_hsr_tx
   logic                           fifo_rd_flush;
 
   // stamps and events
-  logic                           sfd;
   logic                           unused_last_valid;
   tstamp_t                        unused_last_stamp;
   logic                           unused_stamp_lost;
   hsr_tx_count_t                  count_r;
 
   // ===========================================================================
-  // Flags from the transmit side
+  // Flags and port state
   // ===========================================================================
 
-  tbr_sync #(
-      .WIDTH (4),
-      .STAGES(FLAG_STAGES)
-  ) u_flag_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async({clk_toggle, underrun_toggle, sfd_toggle, req_toggle}),
-      .o_sync (flag_sync)
+  tbr_tx_port_state u_state (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (i_enable),
+      .i_req_toggle     (req_toggle),
+      .i_sfd_toggle     (sfd_toggle),
+      .i_underrun_toggle(underrun_toggle),
+      .i_clk_toggle     (clk_toggle),
+      .i_tx_rst_n       (i_tx_rst_n),
+      .i_fifo_flush     (fifo_wr_flush),
+      .o_fifo_rst_n     (fifo_wr_rst_n),
+      .o_up             (up),
+      .o_down           (unused_down),
+      .o_flush          (flush),
+      .o_clk_alive      (unused_clk_alive),
+      .o_request        (request),
+      .o_sfd            (sfd),
+      .o_underrun       (underrun)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flag_prev_r <= '0;
-    else flag_prev_r <= flag_sync;
-  end
-
-  assign flag_edge = flag_sync ^ flag_prev_r;
-
-  // the SFD edge is used in the cycle it appears, which fixes the stamp latency
-  assign sfd = flag_edge[1] && up_r;
-
-  // transmit clock monitor
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alive_cnt_r <= ALIVE_W'(ALIVE_CYCLES);
-    end else if (flag_edge[3]) begin
-      alive_cnt_r <= '0;
-    end else if (alive_cnt_r != ALIVE_W'(ALIVE_CYCLES)) begin
-      alive_cnt_r <= alive_cnt_r + 1'b1;
-    end
-  end
-
-  assign clk_alive = (alive_cnt_r != ALIVE_W'(ALIVE_CYCLES));
-
-  // The transmit reset takes the port down through one stage more than the
-  // flags, so an SFD launched just before the reset still counts, and the
-  // flags' return to zero one transmit cycle later finds the port down.
-  tbr_sync #(
-      .WIDTH (1),
-      .STAGES(TX_RST_STAGES)
-  ) u_tx_rst_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async(i_tx_rst_n),
-      .o_sync (tx_rst_sync_n)
-  );
-
-  // ===========================================================================
-  // Port state
-  // ===========================================================================
-
-  assign cause_down = !i_enable || !clk_alive || !tx_rst_sync_n || fifo_wr_flush || fifo_rst_r;
-  assign going_down = up_r && cause_down;
-  assign flush      = !up_r || going_down;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_r       <= 1'b0;
-      fifo_rst_r <= 1'b0;
-    end else begin
-      fifo_rst_r <= going_down;
-      if (going_down) up_r <= 1'b0;
-      else if (!up_r && !cause_down) up_r <= 1'b1;
-    end
-  end
-
-  // resetting the write side starts the flush handshake, which also reaches a
-  // transmitter whose clock has stopped once the clock returns
-  assign fifo_wr_rst_n = i_rst_n && !fifo_rst_r;
-  assign o_up          = up_r;
+  assign o_up = up;
 
   // ===========================================================================
   // Head buffers
@@ -337,7 +281,7 @@ module tbr_hsr_tx
       req_pending_r <= 1'b0;
     end else if (flush || choose) begin
       req_pending_r <= 1'b0;
-    end else if (flag_edge[0]) begin
+    end else if (request) begin
       req_pending_r <= 1'b1;
     end
   end
@@ -516,7 +460,7 @@ module tbr_hsr_tx
     end else begin
       count_r.sent_fwd   <= sfd && (src_r == SRC_FWD);
       count_r.sent_local <= sfd && ((src_r == SRC_EXP) || (src_r == SRC_NRM));
-      count_r.stomped    <= flag_edge[2] && up_r;
+      count_r.stomped    <= underrun;
     end
   end
 
@@ -550,14 +494,10 @@ module tbr_hsr_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (choose && (pick == SRC_NRM)) |-> nrm_head_word.sof);
 
-  // the port is down from the cycle after the transmit reset is seen
-  a_down_in_tx_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tx_rst_sync_n |=> !up_r);
-
   // nothing is read while the port is down
   a_no_read_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !up_r |-> !(o_fwd_ready || o_exp_ready || o_nrm_ready));
+    !up |-> !(o_fwd_ready || o_exp_ready || o_nrm_ready));
 
   // ---------------------------------------------------------------------------
   // Frames chosen ahead of waiting frames (proof hsr_tx_choice)

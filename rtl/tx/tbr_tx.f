@@ -1,5 +1,6 @@
 rtl/tx/tbr_tx_pkg.sv
 rtl/tx/tbr_tx_exp_queue.sv
+rtl/tx/tbr_tx_port_state.sv
 rtl/tx/tbr_tx_lane.sv
 rtl/tx/tbr_tx_mac.sv
 rtl/tx/tbr_tx_stamp.sv

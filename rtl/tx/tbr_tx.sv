@@ -336,6 +336,7 @@ module tbr_tx
         .i_sfd_toggle     (sfd_toggle),
         .i_underrun_toggle(underrun_toggle),
         .i_clk_toggle     (clk_toggle),
+        .i_tx_rst_n       (tx_rst_n[lan]),
         .o_queued         (queued),
         .o_fifo_rst_n     (fifo_wr_rst_n),
         .o_fifo_valid     (fifo_wr_valid),

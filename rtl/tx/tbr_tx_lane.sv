@@ -18,11 +18,12 @@ module tbr_tx_lane
     output logic o_clk_alive,
     output logic o_down,
 
-    // flags from the transmit clock domain
+    // flags and reset from the transmit clock domain
     input  logic i_req_toggle,
     input  logic i_sfd_toggle,
     input  logic i_underrun_toggle,
     input  logic i_clk_toggle,
+    input  logic i_tx_rst_n,
     output logic o_queued,
 
     // transmit FIFO, write side
@@ -73,8 +74,6 @@ module tbr_tx_lane
   // Declarations
   // ===========================================================================
 
-  localparam int unsigned ALIVE_W = $clog2(ALIVE_CYCLES + 1);
-
   typedef enum logic [1:0] {
     R_IDLE,
     R_SETUP,
@@ -87,18 +86,10 @@ module tbr_tx_lane
     KIND_NRM
   } kind_e;
 
-  // flags
-  logic      [           3:0] flag_sync;
-  logic      [           3:0] flag_prev_r;
-  logic      [           3:0] flag_edge;
-  logic      [   ALIVE_W-1:0] alive_cnt_r;
-
   // LAN state
-  logic                       up_r;
-  logic                       fifo_rst_r;
-  logic                       cause_down;
-  logic                       going_down;
+  logic                       up;
   logic                       flush;
+  logic                       request;
 
   // express queue
   logic                       exp_found;
@@ -159,66 +150,30 @@ module tbr_tx_lane
   logic      [    FLEN_W-1:0] lanid_pos;
 
   // ===========================================================================
-  // Flags from the transmit side
+  // Flags and LAN state
   // ===========================================================================
 
-  tbr_sync #(
-      .WIDTH(4)
-  ) u_flag_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async({i_clk_toggle, i_underrun_toggle, i_sfd_toggle, i_req_toggle}),
-      .o_sync (flag_sync)
+  tbr_tx_port_state u_state (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (i_enable),
+      .i_req_toggle     (i_req_toggle),
+      .i_sfd_toggle     (i_sfd_toggle),
+      .i_underrun_toggle(i_underrun_toggle),
+      .i_clk_toggle     (i_clk_toggle),
+      .i_tx_rst_n       (i_tx_rst_n),
+      .i_fifo_flush     (i_fifo_flush),
+      .o_fifo_rst_n     (o_fifo_rst_n),
+      .o_up             (up),
+      .o_down           (o_down),
+      .o_flush          (flush),
+      .o_clk_alive      (o_clk_alive),
+      .o_request        (request),
+      .o_sfd            (o_sfd),
+      .o_underrun       (o_underrun)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flag_prev_r <= '0;
-    else flag_prev_r <= flag_sync;
-  end
-
-  assign flag_edge  = flag_sync ^ flag_prev_r;
-
-  // the SFD edge is used in the cycle it appears, which fixes the stamp latency
-  assign o_sfd      = flag_edge[1] && up_r;
-  assign o_underrun = flag_edge[2] && up_r;
-
-  // transmit clock monitor
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alive_cnt_r <= ALIVE_W'(ALIVE_CYCLES);
-    end else if (flag_edge[3]) begin
-      alive_cnt_r <= '0;
-    end else if (alive_cnt_r != ALIVE_W'(ALIVE_CYCLES)) begin
-      alive_cnt_r <= alive_cnt_r + 1'b1;
-    end
-  end
-
-  assign o_clk_alive = (alive_cnt_r != ALIVE_W'(ALIVE_CYCLES));
-
-  // ===========================================================================
-  // LAN state
-  // ===========================================================================
-
-  assign cause_down  = !i_enable || !o_clk_alive || i_fifo_flush || fifo_rst_r;
-  assign going_down  = up_r && cause_down;
-  assign flush       = !up_r || going_down;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_r       <= 1'b0;
-      fifo_rst_r <= 1'b0;
-    end else begin
-      fifo_rst_r <= going_down;
-      if (going_down) up_r <= 1'b0;
-      else if (!up_r && !cause_down) up_r <= 1'b1;
-    end
-  end
-
-  // resetting the write side starts the flush handshake, which also reaches a
-  // transmitter whose clock has stopped once the clock returns
-  assign o_fifo_rst_n = i_rst_n && !fifo_rst_r;
-  assign o_up         = up_r;
-  assign o_down       = going_down;
+  assign o_up = up;
 
   // ===========================================================================
   // Express queue and buffer
@@ -335,8 +290,8 @@ module tbr_tx_lane
       exp_room_r <= 1'b0;
       nrm_room_r <= 1'b0;
     end else begin
-      exp_room_r <= up_r && !exp_full && (exp_used <= (EXP_ADDR_W + 1)'(EXP_WORDS - EXP_WORDS_MAX));
-      nrm_room_r <= up_r && (nrm_count < (NRM_DESC_W + 1)'(NRM_DESC_N)) &&
+      exp_room_r <= up && !exp_full && (exp_used <= (EXP_ADDR_W + 1)'(EXP_WORDS - EXP_WORDS_MAX));
+      nrm_room_r <= up && (nrm_count < (NRM_DESC_W + 1)'(NRM_DESC_N)) &&
                     (nrm_used <= (NRM_ADDR_W + 1)'(NRM_WORDS - NRM_WORDS_MAX));
     end
   end
@@ -360,7 +315,7 @@ module tbr_tx_lane
       req_pending_r <= 1'b0;
     end else if (flush || choose) begin
       req_pending_r <= 1'b0;
-    end else if (flag_edge[0]) begin
+    end else if (request) begin
       req_pending_r <= 1'b1;
     end
   end

@@ -15,7 +15,7 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_REACH --top hsr_tx_choice_fv tbr_pkg.sv tbr_hsr_pkg.sv tbr_tx_pkg.sv tbr_hsr_tx_pkg.sv tbr_sync.sv hsr_tx_stubs.sv tbr_hsr_tx_head.sv tbr_hsr_tx.sv hsr_tx_choice_fv.sv
+read_slang -D SYNTHESIS -D CHECK_REACH --top hsr_tx_choice_fv tbr_pkg.sv tbr_hsr_pkg.sv tbr_tx_pkg.sv tbr_hsr_tx_pkg.sv tbr_sync.sv hsr_tx_stubs.sv tbr_hsr_tx_head.sv tbr_tx_port_state.sv tbr_hsr_tx.sv hsr_tx_choice_fv.sv
 prep -top hsr_tx_choice_fv
 
 [files]
@@ -25,6 +25,7 @@ rtl/tx/tbr_tx_pkg.sv
 rtl/hsr_tx/tbr_hsr_tx_pkg.sv
 rtl/common/tbr_sync.sv
 rtl/hsr_tx/tbr_hsr_tx_head.sv
+rtl/tx/tbr_tx_port_state.sv
 rtl/hsr_tx/tbr_hsr_tx.sv
 dv/formal/hsr/hsr_tx_stubs.sv
 dv/formal/hsr/hsr_tx_choice_fv.sv

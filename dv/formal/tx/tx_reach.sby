@@ -15,7 +15,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D TBR_TX_PROOF_SIZE -D CHECK_REACH --top tx_stale_fv tbr_pkg.sv tbr_tx_pkg.sv tbr_sync.sv tx_stubs.sv tbr_tx_exp_queue.sv tbr_tx_lane.sv tbr_tx_builder.sv tbr_tx.sv tx_stale_fv.sv
+read_slang -D FORMAL -D SYNTHESIS -D TBR_TX_PROOF_SIZE -D CHECK_REACH --top tx_stale_fv tbr_pkg.sv tbr_tx_pkg.sv tbr_sync.sv tx_stubs.sv tbr_tx_exp_queue.sv tbr_tx_port_state.sv tbr_tx_lane.sv tbr_tx_builder.sv tbr_tx.sv tx_stale_fv.sv
 prep -top tx_stale_fv
 memory_map
 opt -fast
@@ -25,6 +25,7 @@ rtl/pkg/tbr_pkg.sv
 rtl/tx/tbr_tx_pkg.sv
 rtl/common/tbr_sync.sv
 rtl/tx/tbr_tx_exp_queue.sv
+rtl/tx/tbr_tx_port_state.sv
 rtl/tx/tbr_tx_lane.sv
 rtl/tx/tbr_tx_builder.sv
 rtl/tx/tbr_tx.sv
