@@ -14,7 +14,8 @@ transmit clock domain through an asynchronous FIFO of eight words, where the
 GMII transmitter of ``tbr_tx`` (``tbr_tx_mac``) sends it. Local frames get
 the HSR tag, the pad and the FCS on the way. Forwarded frames keep their bytes
 and FCS and may end with TX_ER. The egress stamp logic is that of ``tbr_tx``
-(``tbr_tx_stamp``).
+(``tbr_tx_stamp``). So are the transmitter's flags, the clock monitor and the
+port state (``tbr_tx_port_state``), which a LAN of ``tbr_tx`` also uses.
 
 The node has two instances, ``u_tx_a`` with ``PORT`` = ``PORT_A`` and
 ``u_tx_b`` with ``PORT`` = ``PORT_B``.

@@ -588,6 +588,8 @@ A LAN is up while all of the following hold, and down otherwise:
 * EN and LINK of the LAN are set in LAN_CTRL;
 * its transmit clock is alive: the core has seen the clock's divided toggle
   change within the last 576 core cycles (1.0 µs);
+* its transmit reset is released, as seen through a synchronizer of three
+  stages;
 * its transmit FIFO is not in a flush, which covers a transmit reset and the
   handshake after it.
 
@@ -596,13 +598,25 @@ read into its FIFO is abandoned, and the core side of its FIFO is reset for one
 cycle, which starts a flush. The flush makes the transmitter end the burst on
 the wire in the cycle after it sees the flush, without FCS. Nothing is queued
 for a LAN that is down, and its buffer room is never waited for. The LAN comes
-up again once all three conditions hold, which includes the end of the flush
+up again once all four conditions hold, which includes the end of the flush
 handshake. A LAN whose transmit clock stops is taken down 577 core cycles
 (1.0 µs) after the last change of the divided clock reached the core, without
 a handshake with the stopped side. Until then its full buffers may hold off
 the builder and the host path. When the clock restarts, the waiting flush ends
 the burst that the clock stop interrupted after at most three more transmit
 cycles.
+
+The transmitter's SFD and underrun flags return to zero in the first cycle of
+its reset, so a flag that was set changes although no SFD was launched and no
+FIFO ran dry. The transmit reset reaches the core through one synchronizer
+stage more than the flags, and the LAN goes down in the cycle after. The
+return of the flags, launched one transmit cycle after the reset falls, then
+finds the LAN down. A flag change that reaches the core while the LAN is down
+counts in neither TX_FRAMES nor UNDERRUNS and gives no egress stamp. The SFD
+of a frame launched in the last transmit cycle before the reset still reaches
+the core while the LAN is up, so the frame is counted and stamped. Both orders
+hold with one cycle of synchronizer uncertainty on either signal as long as a
+transmit cycle lasts at least three core cycles (8 ns against 1.74 ns).
 
 Egress time stamps
 ~~~~~~~~~~~~~~~~~~
