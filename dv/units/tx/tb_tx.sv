@@ -161,6 +161,7 @@ module tb_tx;
   longint             max_cycles;
   real                tx_half           [ 2];
   bit                 tx_stop           [ 2];
+  bit                 core_stop;
   semaphore           cfg_lock;
   semaphore           host_lock;
   semaphore           disp_lock;
@@ -205,6 +206,9 @@ module tb_tx;
   int                 frag_count        [ 2];
   int                 cut_count         [ 2];
   int                 good_count        [ 2];
+  int                 er_count          [ 2];
+  bit                 mon_er            [ 2];
+  real                sfd_times         [ 2]  [$];
   bit                 cut_ok            [ 2];
   real                no_start_after    [ 2];
   real                last_sfd          [ 2];
@@ -258,7 +262,10 @@ module tb_tx;
 
   initial begin
     clk = 1'b0;
-    forever #(CORE_HALF_NS) clk = !clk;
+    forever begin
+      #(CORE_HALF_NS);
+      if (!core_stop) clk = !clk;
+    end
   end
 
   initial begin
@@ -343,6 +350,7 @@ module tb_tx;
         mon_pre[lan]      = 0;
         mon_sfd[lan]      = 1'b0;
         mon_bytes[lan]    = {};
+        mon_er[lan]       = 1'b0;
         mon_rise[lan]     = launch;
         burst_rise[lan].push_back(launch);
         check(mon_gap[lan] >= 12, $sformatf(
@@ -352,6 +360,8 @@ module tb_tx;
       end
       if (er === 1'b1) begin
         check(cut_ok[lan], $sformatf("LAN %s: TX_ER, the transmit FIFO ran dry", LAN_NAME[lan]));
+        if (!mon_er[lan]) er_count[lan]++;
+        mon_er[lan] = 1'b1;
       end
       if (!mon_sfd[lan]) begin
         if (d == 8'h55) begin
@@ -362,6 +372,7 @@ module tb_tx;
           mon_sfd[lan]      = 1'b1;
           mon_sfd_time[lan] = launch;
           sfd_count[lan]++;
+          sfd_times[lan].push_back(launch);
         end else begin
           check(cut_ok[lan], $sformatf("LAN %s: byte %02x in the preamble", LAN_NAME[lan], d));
         end
@@ -1622,6 +1633,154 @@ module tb_tx;
     expect_reg(R_TX_FRAMES_B, 32'(sfd_count[1]), "TX_FRAMES_B");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Events of a transmit reset
+  // ---------------------------------------------------------------------------
+
+  task automatic tx_edge(input int lan);
+    if (lan == 0) @(posedge txclk_a);
+    else @(posedge txclk_b);
+  endtask
+
+  function automatic logic tx_en_of(input int lan);
+    return (lan == 0) ? tx_en_a : tx_en_b;
+  endfunction
+
+  task automatic set_tx_rst_n(input int lan, input logic value);
+    if (lan == 0) tx_rst_n_a <= value;
+    else tx_rst_n_b <= value;
+  endtask
+
+  // The reset is first sampled low by the edge that comes launch_n cycles
+  // after the edge that launched the first preamble byte of the LAN's
+  // frames-th burst, so launch_n bytes of it have left, and it stays low for
+  // low_n transmit cycles.
+  task automatic reset_in_burst(input int lan, input int frames, input int launch_n,
+                                input int low_n);
+    int   rises;
+    logic en_prev;
+    rises   = 0;
+    en_prev = 1'b0;
+    while (rises < frames) begin
+      tx_edge(lan);
+      if (tx_en_of(lan) === 1'b1 && en_prev !== 1'b1) rises++;
+      en_prev = tx_en_of(lan);
+    end
+    repeat (launch_n - 2) tx_edge(lan);
+    set_tx_rst_n(lan, 1'b0);
+    repeat (low_n) tx_edge(lan);
+    set_tx_rst_n(lan, 1'b1);
+  endtask
+
+  // The core clock stops while the first frame is on both wires, long enough
+  // for both transmit FIFOs to run dry.
+  task automatic stall_core(input real stop_ns);
+    fork
+      wait (tx_en_a === 1'b1);
+      wait (tx_en_b === 1'b1);
+    join
+    #(60.0 * TX_PERIOD_NS);
+    core_stop = 1'b1;
+    #(stop_ns);
+    core_stop = 1'b0;
+  endtask
+
+  // Host frames with stamp requests on both LANs, the last of each round cut
+  // by a transmit reset of one to three cycles 8 to 200 bytes after its first
+  // preamble byte, on each LAN at its own point. Every fourth round first
+  // runs a frame dry. TX_FRAMES, UNDERRUNS and the stamps are expected from
+  // the SFDs and TX_ER bursts seen at the pins, one count and one stamp per
+  // SFD and one UNDERRUNS count per burst with TX_ER.
+  task automatic test_reset_events();
+    bit [7:0] tags     [$];
+    int       sfd_base [2];
+    int       er_base  [2];
+    int       frag_base[2];
+    int       launch_n [2];
+    int       low_n    [2];
+    int       frames;
+    bit       stall;
+    bring_up();
+    cut_ok = '{1'b1, 1'b1};
+    for (int round = 0; round < 20; round++) begin
+      stall  = (round % 4 == 3);
+      frames = stall ? 2 : int'($urandom_range(1)) + 1;
+      tags   = {};
+      for (int lan = 0; lan < 2; lan++) begin
+        sfd_base[lan]  = sfd_count[lan];
+        er_base[lan]   = er_count[lan];
+        frag_base[lan] = frag_count[lan];
+        sfd_times[lan] = {};
+        launch_n[lan]  = (round % 5 == 0) ? 8 : int'($urandom_range(200, 8));
+        low_n[lan]     = int'($urandom_range(3, 1));
+      end
+      $display(
+          "round %0d: %0d frames%s, reset after %0d bytes for %0d cycles on A, %0d for %0d on B",
+          round, frames, stall ? " (first runs dry)" : "", launch_n[0], low_n[0], launch_n[1],
+          low_n[1]);
+      fork
+        begin
+          for (int i = 0; i < frames; i++) begin
+            int len;
+            len = (stall && i == 0) ? 1200 : int'($urandom_range(600, 220));
+            tags.push_back(8'(4 * round + i));
+            do_host(host_payload(next_uid, len, 0), 2'b11, 1'b0, 1'b1, tags[i], 100);
+          end
+        end
+        reset_in_burst(0, frames, launch_n[0], low_n[0]);
+        reset_in_burst(1, frames, launch_n[1], low_n[1]);
+        begin
+          if (stall) stall_core(1500.0);
+        end
+      join
+      wait_up(2'b11);
+      wait_quiet(2000.0);
+
+      for (int lan = 0; lan < 2; lan++) begin
+        // stimulus: every frame launched its SFD, the first ran dry in a stall
+        // round and the last was cut
+        check(sfd_count[lan] - sfd_base[lan] == frames, $sformatf(
+              "stimulus: LAN %s launched %0d SFDs of %0d frames",
+              LAN_NAME[lan],
+              sfd_count[lan] - sfd_base[lan],
+              frames
+              ));
+        check(er_count[lan] - er_base[lan] == int'(stall), $sformatf(
+              "stimulus: LAN %s sent %0d bursts with TX_ER",
+              LAN_NAME[lan],
+              er_count[lan] - er_base[lan]
+              ));
+        check(expq[lan][0].size() == 1 + int'(stall), $sformatf(
+              "LAN %s: %0d frames not received whole", LAN_NAME[lan], expq[lan][0].size()));
+        expq[lan][0] = {};
+
+        // one stamp per SFD at the pins, with the tag of the frame sent
+        stamp_q[lan] = {};
+        foreach (sfd_times[lan][i]) begin
+          stamp_exp_t s = new();
+          s.tag      = tags[i];
+          s.sfd_time = sfd_times[lan][i];
+          stamp_q[lan].push_back(s);
+        end
+        read_stamps(lan);
+      end
+
+      // counts of the round, cleared for the next one
+      for (int lan = 0; lan < 2; lan++) begin
+        expect_reg(R_TX_FRAMES_A + 16'(4 * lan), 32'(sfd_count[lan] - sfd_base[lan]), $sformatf(
+                   "round %0d: TX_FRAMES_%s", round, LAN_NAME[lan]));
+        expect_reg(R_UNDERRUNS_A + 16'(4 * lan), 32'(er_count[lan] - er_base[lan]), $sformatf(
+                   "round %0d: UNDERRUNS_%s", round, LAN_NAME[lan]));
+        expect_reg(R_FRAGMENTS_A + 16'(4 * lan), 32'(frag_count[lan] - frag_base[lan]), $sformatf(
+                   "round %0d: FRAGMENTS_%s", round, LAN_NAME[lan]));
+        cfg_write(R_TX_FRAMES_A + 16'(4 * lan), 32'd0);
+        cfg_write(R_UNDERRUNS_A + 16'(4 * lan), 32'd0);
+        cfg_write(R_FRAGMENTS_A + 16'(4 * lan), 32'd0);
+      end
+    end
+    cut_ok = '{1'b0, 1'b0};
+  endtask
+
   // egress stamps against the exact SFD launch time
   task automatic test_stamp();
     longint        acc;
@@ -1881,6 +2040,8 @@ module tb_tx;
       sfd_count[lan]      = 0;
       frag_count[lan]     = 0;
       cut_count[lan]      = 0;
+      er_count[lan]       = 0;
+      mon_er[lan]         = 1'b0;
       good_count[lan]     = 0;
       cut_ok[lan]         = 1'b0;
       no_start_after[lan] = 1.0e12;
@@ -1914,19 +2075,20 @@ module tb_tx;
     repeat (10) @(posedge clk);
 
     case (test_name)
-      "basic":   test_basic();
-      "latency": test_latency();
-      "cancel":  test_cancel();
-      "gap":     test_gap();
-      "maxtpl":  test_maxtpl();
-      "landown": test_landown();
-      "clkstop": test_clkstop();
-      "commit":  test_commit();
-      "hosterr": test_hosterr();
-      "txreset": test_txreset();
-      "stamp":   test_stamp();
-      "regs":    test_regs();
-      default:   $fatal(1, "unknown test %s", test_name);
+      "basic":        test_basic();
+      "latency":      test_latency();
+      "cancel":       test_cancel();
+      "gap":          test_gap();
+      "maxtpl":       test_maxtpl();
+      "landown":      test_landown();
+      "clkstop":      test_clkstop();
+      "commit":       test_commit();
+      "hosterr":      test_hosterr();
+      "txreset":      test_txreset();
+      "reset_events": test_reset_events();
+      "stamp":        test_stamp();
+      "regs":         test_regs();
+      default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
     $display(
