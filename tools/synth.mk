@@ -31,7 +31,7 @@ SYNTH_SOURCES_hsr_parse  := $(SYNTH_HSR_PKG)
 SYNTH_SOURCES_hsr_dd     := $(SYNTH_HSR_PKG) rtl/dd/tbr_dd_pkg.sv rtl/dd/tbr_dd_window.sv
 SYNTH_SOURCES_hsr_fwd    := $(SYNTH_HSR_PKG)
 SYNTH_SOURCES_hsr_tx     := $(SYNTH_HSR_PKG) rtl/tx/tbr_tx_pkg.sv rtl/tx/tbr_tx_mac.sv \
-                            rtl/tx/tbr_tx_stamp.sv
+                            rtl/tx/tbr_tx_port_state.sv rtl/tx/tbr_tx_stamp.sv
 SYNTH_SOURCES_hsr_host   := $(SYNTH_HSR_PKG) rtl/regs/tbr_regs_pkg.sv rtl/regs/tbr_regs_ring.sv \
                             rtl/regs/tbr_regs_reader.sv
 SYNTH_SOURCES_hsr_regs   := $(SYNTH_HSR_PKG) rtl/tx/tbr_tx_pkg.sv rtl/regs/tbr_regs_pkg.sv \
