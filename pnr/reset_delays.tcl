@@ -27,3 +27,19 @@ foreach {port_name clock_name period} $reset_budgets {
   set_input_delay -clock [get_clocks $clock_name] -min 0 $port
   puts "reset delay: $port_name on $clock_name, max $max_delay ps, min 0"
 }
+
+# A transmit reset also enters the core through the synchronizer of its LAN's
+# port state, which must take the LAN down before the flags that the reset
+# returns to zero one transmit cycle later. With one cycle of synchronizer
+# uncertainty that holds while the reset reaches the synchronizer within a
+# transmit period less three core periods of its transmit edge, so this
+# bound replaces the crossing bound of one core period.
+set tx_reset_to_core [expr {8000 - 3 * 1739}]
+foreach port_name {i_gmii_tx_rst_n_a i_gmii_tx_rst_n_b} {
+  set port [get_ports -quiet $port_name]
+  if {[llength $port] == 0} {
+    continue
+  }
+  set_max_delay -ignore_clock_latency -from $port -to [get_clocks clk_core] $tx_reset_to_core
+  puts "reset crossing: $port_name to clk_core, max $tx_reset_to_core ps"
+}

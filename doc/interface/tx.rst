@@ -615,8 +615,9 @@ finds the LAN down. A flag change that reaches the core while the LAN is down
 counts in neither TX_FRAMES nor UNDERRUNS and gives no egress stamp. The SFD
 of a frame launched in the last transmit cycle before the reset still reaches
 the core while the LAN is up, so the frame is counted and stamped. Both orders
-hold with one cycle of synchronizer uncertainty on either signal as long as a
-transmit cycle lasts at least three core cycles (8 ns against 1.74 ns).
+hold with one cycle of synchronizer uncertainty on either signal as long as
+the transmit reset reaches the core's synchronizer within a transmit period
+less three core periods (2.78 ns) of the transmit clock edge that it follows.
 
 Egress time stamps
 ~~~~~~~~~~~~~~~~~~
