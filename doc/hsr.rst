@@ -136,8 +136,10 @@ other. The table lists them.
 Every reset is active low and is asserted and released synchronously to its
 own clock. A reset may be as short as one cycle of its own clock. Every
 crossing goes through a two-flop synchronizer or a Gray-pointer FIFO with the
-flush handshake of ``tbr_prp``. At power-up the core reset must be released
-only after every GMII clock has ticked at least once under its own reset.
+flush handshake of ``tbr_prp``. The resets may be released in any order, at
+power-up as later. A port whose GMII clock has not run since power-up receives
+and sends nothing until that clock has run and the flush handshake of its FIFO
+has ended, and the other port works meanwhile.
 
 Reset of one domain alone
 -------------------------

@@ -146,11 +146,13 @@ own clock. A reset may be as short as one cycle of its own clock. Every
 crossing goes through a two-flop synchronizer or a Gray-pointer FIFO, so no
 crossing depends on the phase or frequency of the clocks.
 
-At power-up the registers hold no defined value until their clock has ticked
-under reset, and the core samples the receive and transmit domains through
-its synchronizers. The core reset must therefore be released only after every
-GMII clock has ticked at least once under its own reset. Later resets of one
-domain alone may be as short as one cycle, as stated above.
+The resets may be released in any order, at power-up as later. A reset acts
+on its own domain and reaches the others only through the crossings, with the
+outcome given below. A receive port whose GMII clock has not run since
+power-up delivers nothing, and a LAN whose transmit clock has not run stays
+down. The core side of the port's FIFO stays in its flush until that clock has
+run and the GMII side has answered the core's own flush request. The port then
+works as after a reset of its GMII domain, and the other ports work meanwhile.
 
 Reset of one domain alone
 -------------------------
@@ -188,7 +190,10 @@ reset.
 
 Every asynchronous FIFO carries both resets. A reset of one side raises a flush
 request that is held until the other side acknowledges it, so a reset shorter
-than the other side's clock period is never missed. Both pointers return to
+than the other side's clock period is never missed. A flush ends only on an
+acknowledge that the other side raised after this side's reset, never on one
+left from power-up or from an earlier request, and nothing is taken from the
+handshake of a side whose reset input is seen low. Both pointers return to
 zero under the handshake and neither is trusted while it lasts.
 
 Register access
