@@ -358,7 +358,6 @@ twice or drop it outside the network and node bounds stated in
 | HSR forwarding | A frame whose end arrives before its forwarding verdict (words less than three cycles apart, only while a receive FIFO empties a backlog) is dropped and counted. A frame forwarded and then flushed before it is sent still marks the other port's window. A flush cuts a started frame with no end word, and the transmit port closes it. The 500,000-frame line-rate burst of the plan is not simulated (`hsr_line_rate` runs 3,000 frames each way). |
 | HSR host receive | A frame whose start word arrives before the previous frame's host verdict (22 cycles after its end, only with gaps under the standard minimum) is dropped whole. |
 | HSR duplicate discard | The restart limits of `tbr_dd` hold for the host window: a copy more than a window behind a new stream that is not yet confirmed is delivered a second time (`hsr_dd_restart_m3`). QUIET and TRIAL_LIFE are fixed constants. The message model allows one fault per run; two cases that need two faults in one run (a host mark for an unstored copy decided as a second copy, and a main-window decision that leaves the trial open) were not reached (`doc/hsr/dd_model.rst`). |
-| HSR transmit | By reading, the PRP transmit lane has the same structure as the HSR port before its fix, so a transmit reset there may raise TX_FRAMES, the underrun event or an egress stamp once falsely; no test covers it. |
 | HSR testbench | The node model checks the transmit choice through the specification's two waiting bounds, not the exact choice order, and the relative timing of a header and a frame end within about 25 byte times. It runs no aging sweep. Host frames of 14 or 15 bytes with 0x8100 at bytes 12 and 13 are not sent, because tshark takes the tagged frame as malformed. |
 | HSR checks | The duplicate-discard proof of the node (each source and sequence at most once per port and to the host, the first admitted copy forwarded, at 4 nodes and an 8-frame window), layout of the node's units, equivalence of their netlists and the node's gate-level runs are not done. `dv/mutants/equiv.py` cannot elaborate an HSR unit, so the proof of M54 ran through a copy that reads the node's file list. The coverage script reports the node's units in one block with the PRP units and has no cover points of the node yet. |
 | testbench | A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. The transmit unit tests write their captures under `build/test/` whatever build folder is given, and `dv/mutants/run.py` runs only through make. |
