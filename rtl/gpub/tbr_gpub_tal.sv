@@ -23,11 +23,20 @@ module tbr_gpub_tal
   // Stage 1: four 8 x 9 products
   // ===========================================================================
 
+  // Each multiplier bit gates one row straight from its register, so no
+  // recoding of the multiplier sits between that register and the adders.
   logic [PROD_W-1:0] prod_r[4];
 
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < 4; q++) begin
-      prod_r[q] <= i_tal_mult * i_interval[q*QUARTER_W+:QUARTER_W];
+      logic [QUARTER_W-1:0] quarter;
+      logic [   PROD_W-1:0] sum;
+      quarter = i_interval[q*QUARTER_W+:QUARTER_W];
+      sum = '0;
+      for (int b = 0; b < TAL_MULT_W; b++) begin
+        sum = sum + (PROD_W'(quarter & {QUARTER_W{i_tal_mult[b]}}) << b);
+      end
+      prod_r[q] <= sum;
     end
   end
 
