@@ -22,6 +22,8 @@ module tbr_gmii_rx_stamp
 );
 
   localparam int unsigned DIFF_W = NS_W + 1;
+  localparam int unsigned SEC_LO_W = SEC_W / 2;
+  localparam int unsigned SEC_HI_W = SEC_W - SEC_LO_W;
 
   // ===========================================================================
   // Toggle synchronizer and edge
@@ -88,7 +90,7 @@ module tbr_gmii_rx_stamp
   end
 
   // ===========================================================================
-  // Stage 1: fraction borrow, seconds low word minus one
+  // Stage 1: fraction borrow, seconds low half minus one
   // ===========================================================================
 
   logic                   s1_tag_r;
@@ -96,7 +98,7 @@ module tbr_gmii_rx_stamp
   logic [       NS_W-1:0] s1_ns_r;
   logic                   s1_borrow_r;
   logic [PHY_DELAY_W-1:0] s1_phy_r;
-  logic [           31:0] s1_sec_lo_m1_r;
+  logic [   SEC_LO_W-1:0] s1_sec_lo_m1_r;
   logic                   s1_sec_lo_zero_r;
 
   always_ff @(posedge i_clk) begin
@@ -106,13 +108,13 @@ module tbr_gmii_rx_stamp
       s1_ns_r          <= cap_time_r.ns;
       s1_borrow_r      <= (cap_time_r.frac < STAMP_OFF_FRAC);
       s1_phy_r         <= i_phy_delay_ns;
-      s1_sec_lo_m1_r   <= cap_time_r.sec[31:0] - 32'd1;
-      s1_sec_lo_zero_r <= (cap_time_r.sec[31:0] == 32'd0);
+      s1_sec_lo_m1_r   <= cap_time_r.sec[SEC_LO_W-1:0] - SEC_LO_W'(1);
+      s1_sec_lo_zero_r <= (cap_time_r.sec[SEC_LO_W-1:0] == '0);
     end
   end
 
   // ===========================================================================
-  // Stage 2: amount to subtract, seconds high word
+  // Stage 2: amount to subtract, seconds high half
   // ===========================================================================
 
   logic                   s2_tag_r;
@@ -125,7 +127,7 @@ module tbr_gmii_rx_stamp
     if (s1_valid_r) begin
       s2_tag_r <= s1_tag_r;
       s2_sec_r <= s1_sec_r;
-      s2_sec_m1_r <= {s1_sec_r[SEC_W-1:32] - (SEC_W - 32)'(s1_sec_lo_zero_r), s1_sec_lo_m1_r};
+      s2_sec_m1_r <= {s1_sec_r[SEC_W-1:SEC_LO_W] - SEC_HI_W'(s1_sec_lo_zero_r), s1_sec_lo_m1_r};
       s2_ns_r <= s1_ns_r;
       s2_sub_r <= STAMP_SUB_W'(STAMP_OFF_NS) + STAMP_SUB_W'(s1_phy_r) + STAMP_SUB_W'(s1_borrow_r);
     end
