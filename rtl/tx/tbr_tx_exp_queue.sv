@@ -49,6 +49,7 @@ module tbr_tx_exp_queue
   logic [  EXP_DESC_W:0]               head_r;
   logic [  EXP_DESC_W:0]               tail_r;
   logic [  EXP_ADDR_W:0]               wr_ptr_r;
+  logic                                full_r;
 
   logic [  EXP_DESC_W:0]               count;
   logic [EXP_DESC_W-1:0]               head_idx;
@@ -61,12 +62,14 @@ module tbr_tx_exp_queue
   logic [EXP_DESC_N-1:0]               cancel_mask;
   logic                                purge;
   logic                                push_ok;
+  logic [  EXP_DESC_W:0]               head_nxt;
+  logic [  EXP_DESC_W:0]               tail_nxt;
 
   assign head_idx = head_r[EXP_DESC_W-1:0];
   assign tail_idx = tail_r[EXP_DESC_W-1:0];
   assign count    = tail_r - head_r;
   assign empty    = (head_r == tail_r);
-  assign o_full   = (head_idx == tail_idx) && !empty;
+  assign o_full   = full_r;
   assign push_ok  = i_push && !i_flush && !o_full;
 
   // ===========================================================================
@@ -110,6 +113,12 @@ module tbr_tx_exp_queue
   // stale entries at the head leave in the background
   assign purge        = !i_take && !empty && stale_r[head_idx];
 
+  // The full flag is kept as a register, because a compare of the pointers
+  // in front of the push decode fanned out to every entry and missed the
+  // core clock in the whole top.
+  assign head_nxt     = i_take ? head_r + EXP_DESC_W'(offset) + 1'b1 : head_r + purge;
+  assign tail_nxt     = tail_r + push_ok;
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -121,23 +130,23 @@ module tbr_tx_exp_queue
       head_r   <= '0;
       tail_r   <= '0;
       wr_ptr_r <= '0;
+      full_r   <= 1'b0;
     end else if (i_flush) begin
       valid_r <= '0;
       head_r  <= tail_r;
+      full_r  <= 1'b0;
     end else begin
       stale_r <= stale_r | cancel_mask;
       valid_r <= valid_r & ~take_mask;
+      head_r  <= head_nxt;
+      tail_r  <= tail_nxt;
+      full_r  <= (tail_nxt - head_nxt) == (EXP_DESC_W + 1)'(EXP_DESC_N);
 
-      if (i_take) head_r <= head_r + EXP_DESC_W'(offset) + 1'b1;
-      else if (purge) begin
-        head_r            <= head_r + 1'b1;
-        valid_r[head_idx] <= 1'b0;
-      end
+      if (purge) valid_r[head_idx] <= 1'b0;
 
       if (push_ok) begin
         valid_r[tail_idx] <= 1'b1;
         stale_r[tail_idx] <= i_push_stale;
-        tail_r            <= tail_r + 1'b1;
         wr_ptr_r          <= wr_ptr_r + (EXP_ADDR_W + 1)'(words_of(i_push_length));
       end
     end
@@ -159,6 +168,11 @@ module tbr_tx_exp_queue
   // entries between head and tail are valid, all others are not
   a_valid_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(valid_r) == int'(count));
+
+  // the full flag follows the pointers
+  a_full_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_full == ((head_idx == tail_idx) && !empty));
 
   // a push never meets a full queue
   a_push_room :
