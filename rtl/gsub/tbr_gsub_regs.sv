@@ -161,16 +161,28 @@ module tbr_gsub_regs
     end
   end
 
-  // counters saturate at 2^32 - 1
+  // Counters saturate at 2^32 - 1. The sum of every possible step is formed
+  // from the count alone and the step only picks one, because a step at the
+  // head of the carry chain missed the core clock in the whole top.
+  logic [CNT_N-1:0][PORT_N:0][31:0] count_sum;
+
+  always_comb begin
+    for (int idx = 0; idx < CNT_N; idx++) begin
+      for (int step = 0; step <= PORT_N; step++) begin
+        logic [32:0] sum;
+        sum = {1'b0, count_r[idx]} + 33'(step);
+        count_sum[idx][step] = sum[32] ? '1 : sum[31:0];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
       for (int idx = 0; idx < CNT_N; idx++) begin
-        logic [32:0] sum;
-        sum = {1'b0, count_r[idx]} + 33'(count_step[idx]);
         if (count_clear[idx]) count_r[idx] <= 32'(count_step[idx]);
-        else count_r[idx] <= sum[32] ? '1 : sum[31:0];
+        else count_r[idx] <= count_sum[idx][count_step[idx]];
       end
     end
   end
