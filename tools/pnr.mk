@@ -46,6 +46,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  echo "sources $$(git log -1 --format=%h -- rtl)$$(git status --porcelain rtl | grep -q . \
 	    && echo ' with local changes in rtl/')" >> $$run/run.txt; \
 	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_THREADS=$(PNR_CORES) SYNTH_EFFORT=medium \
+	  SYNTH_TRIES=$(SYNTH_TRIES) \
 	  SYNTH_DEFINES="$(PNR_DEFINES_$*)" SYNTH_PARAMETERS="$(PNR_PARAMETERS_$*)" \
 	  gatesyn --run-record $$run/synth/run.json $(abspath tools/synth.tcl) \
 	    tbr_$* $$run/synth $(abspath syn/tbr_unit.sdc) "" \

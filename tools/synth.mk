@@ -13,6 +13,9 @@
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_THREADS ?= 4
 SYNTH_EFFORT  ?= medium
+# builds from this many seeds, the best by the layout estimate kept, because
+# one build's slack moves by tens of ps with any change of the text
+SYNTH_TRIES   ?= 4
 SYNTH_ROOT    ?= .
 SYNTH_STAGES  ?= 0
 SYNTH_UNITS   := clk gmii_rx classify dd regs gsub gpub tx
@@ -57,6 +60,7 @@ define synth_run
 	  sources="$(synth_sources)"; \
 	  cd $(SYNTH_ROOT) && \
 	  SYNTH_LIB_DIR=$(SYNTH_LIB_DIR) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	  SYNTH_TRIES=$(SYNTH_TRIES) \
 	  SYNTH_STAGES=$(SYNTH_STAGES) \
 	  gatesyn --run-record $(abspath $(SYNTH_DIR)/$(2))/run.json $(abspath tools/synth.tcl) \
 	    $(1) $(abspath $(SYNTH_DIR)/$(2)) $(abspath $(3)) "$(4)" $(5) \

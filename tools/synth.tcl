@@ -6,7 +6,8 @@
 #   KEEP_MODULES: modules kept as hierarchy for area by unit ("" for none)
 #   SOURCE: a file list (.f) or one source file
 # Environment: SYNTH_LIB_DIR (the ASAP7 NLDM folder), SYNTH_THREADS,
-# SYNTH_EFFORT (medium or high), for trial runs SYNTH_BLACKBOX (modules
+# SYNTH_EFFORT (medium or high), SYNTH_TRIES (builds from as many seeds,
+# the best by the estimate kept), for trial runs SYNTH_BLACKBOX (modules
 # read for their ports only), and for reduced sizes SYNTH_DEFINES and
 # SYNTH_PARAMETERS.
 
@@ -21,6 +22,10 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 set effort medium
 if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
   set effort $::env(SYNTH_EFFORT)
+}
+set tries 1
+if {[info exists ::env(SYNTH_TRIES)] && $::env(SYNTH_TRIES) ne ""} {
+  set tries $::env(SYNTH_TRIES)
 }
 
 # -----------------------------------------------------------------------------
@@ -133,7 +138,7 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) eq "1"} {
 }
 
 set start [clock seconds]
-synthesize -effort $effort {*}$stage_options
+synthesize -effort $effort -tries $tries {*}$stage_options
 set elapsed [expr {[clock seconds] - $start}]
 
 # -----------------------------------------------------------------------------
@@ -174,6 +179,7 @@ foreach from $clock_names {
 set channel [open $out_dir/runtime.txt w]
 puts $channel "synthesize_seconds $elapsed"
 puts $channel "effort $effort"
+puts $channel "tries $tries"
 close $channel
 
 write_netlist $out_dir/netlist.v
