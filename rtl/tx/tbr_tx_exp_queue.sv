@@ -64,6 +64,8 @@ module tbr_tx_exp_queue
   logic                                push_ok;
   logic [  EXP_DESC_W:0]               head_nxt;
   logic [  EXP_DESC_W:0]               tail_nxt;
+  logic                                leave;
+  logic                                full_nxt;
 
   assign head_idx = head_r[EXP_DESC_W-1:0];
   assign tail_idx = tail_r[EXP_DESC_W-1:0];
@@ -111,13 +113,17 @@ module tbr_tx_exp_queue
   assign o_cancel_hit = |(cancel_mask & ~stale_r);
 
   // stale entries at the head leave in the background
-  assign purge        = !i_take && !empty && stale_r[head_idx];
+  assign purge = !i_take && !empty && stale_r[head_idx];
 
   // The full flag is kept as a register, because a compare of the pointers
   // in front of the push decode fanned out to every entry and missed the
-  // core clock in the whole top.
-  assign head_nxt     = i_take ? head_r + EXP_DESC_W'(offset) + 1'b1 : head_r + purge;
-  assign tail_nxt     = tail_r + push_ok;
+  // core clock in the whole top. Only a push fills the queue, and any entry
+  // that leaves empties it.
+  assign leave = i_take || purge;
+  assign head_nxt = i_take ? head_r + EXP_DESC_W'(offset) + 1'b1 : head_r + purge;
+  assign tail_nxt = tail_r + push_ok;
+  assign full_nxt     = full_r ? !leave
+                               : push_ok && !leave && (count == (EXP_DESC_W + 1)'(EXP_DESC_N - 1));
 
   // ===========================================================================
   // State
@@ -140,7 +146,7 @@ module tbr_tx_exp_queue
       valid_r <= valid_r & ~take_mask;
       head_r  <= head_nxt;
       tail_r  <= tail_nxt;
-      full_r  <= (tail_nxt - head_nxt) == (EXP_DESC_W + 1)'(EXP_DESC_N);
+      full_r  <= full_nxt;
 
       if (purge) valid_r[head_idx] <= 1'b0;
 
