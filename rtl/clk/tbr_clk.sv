@@ -150,11 +150,24 @@ module tbr_clk
     end
   end
 
+  // The wrap offsets with the rate added follow the rate one cycle later, so
+  // a step's offsets take a single addition. A step request is decoded at
+  // least RATE_ACK_DELAY cycles after a rate write.
+  logic signed [NS_SUM_W-1:0] wrap_rate_r[4];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < 4; k++) wrap_rate_r[k] <= WRAP[k] + $signed({25'd0, RATE_NOMINAL.ns});
+    end else begin
+      for (int k = 0; k < 4; k++) wrap_rate_r[k] <= WRAP[k] + $signed({25'd0, rate_r.ns});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (decode_r) begin
       set_ns_r <= req_wdata_r[NS_W-1:0];
       for (int k = 0; k < 4; k++) begin
-        step_off_r[k] <= step_value + WRAP[k] + $signed({25'd0, rate_r.ns});
+        step_off_r[k] <= step_value + wrap_rate_r[k];
       end
     end
   end
@@ -254,6 +267,10 @@ module tbr_clk
   ) && $stable(
       i_cfg.wdata
   )));
+
+  // a step never meets wrap offsets of an older rate
+  a_step_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (do_write && hit_rate_ns) |=> !decode_r);
 `endif
 
 endmodule
