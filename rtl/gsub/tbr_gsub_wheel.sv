@@ -224,13 +224,25 @@ module tbr_gsub_wheel
     end
   end
 
+  // Bits below each position, as a prefix OR in SUB_W levels. A decrement of
+  // the whole vector to clear its lowest bit rippled through 128 bits and
+  // missed the core clock in the whole top.
+  logic [SUB_N-1:0] lower_any;
+
+  always_comb begin
+    logic [SUB_N-1:0] prefix;
+    prefix = todo_r;
+    for (int level = 0; level < SUB_W; level++) prefix = prefix | (prefix << (1 << level));
+    lower_any = prefix << 1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (visit_start) slot_r <= next_us_r[SLOT_W-1:0];
 
     if (state_r == SC_WAIT) begin
       todo_r <= rd_fwd;
     end else if (state_r == SC_SCAN && req_take && todo_r != '0) begin
-      todo_r    <= todo_r & (todo_r - 1'b1);
+      todo_r    <= todo_r & lower_any;
       req_sub_r <= first_set;
     end
 
