@@ -235,6 +235,8 @@ module tbr_gsub_walker
   logic      [LEN_SAT_W-1:0] hdr_len;
   logic      [    OFF_W-1:0] child_end;
   logic      [    OFF_W-1:0] child_last;
+  logic      [    OFF_W-1:0] off_next;
+  logic      [    OFF_W-1:0] room;
   logic                      hdr_over;
   logic                      int_tag;
   int_kind_e                 int_tag_kind;
@@ -253,15 +255,20 @@ module tbr_gsub_walker
   end
 
   assign at_end = (level_r != 2'd0) && ({2'b00, off_r} == end_cur);
-  assign next_at_end = (level_r != 2'd0) && ({2'b00, off_r} + OFF_W'(1) == end_cur);
+  assign off_next = {2'b00, off_r} + OFF_W'(1);
+  assign next_at_end = (level_r != 2'd0) && (off_next == end_cur);
   assign len_acc_step = {len_acc_r[3:0], in_byte};
   assign len_big_step = len_big_r || (len_acc_r[11:4] != '0);
   assign hdr_done = (state_r == W_LEN && !in_byte[7]) || (state_r == W_LENX && lenx_r == 3'd1);
   assign hdr_len      = (state_r == W_LEN) ? LEN_SAT_W'(in_byte[6:0])
                                            : (len_big_step ? '1 : len_acc_step);
   assign child_last = {2'b00, off_r} + {1'b0, hdr_len};
-  assign child_end = child_last + 1'b1;
-  assign hdr_over = (level_r != 2'd0) && (child_end > end_cur);
+  assign child_end = off_next + {1'b0, hdr_len};
+
+  // The room left in the parent comes from registers alone, so the length
+  // octet meets a compare and no adder on its way to the state decode.
+  assign room = end_cur - off_next;
+  assign hdr_over = (level_r != 2'd0) && (at_end || ({1'b0, hdr_len} > room));
 
   assign int_tag = (tag_r == TAG_TAL) || (tag_r == TAG_STNUM) || (tag_r == TAG_SQNUM);
   assign int_tag_kind = (tag_r == TAG_TAL) ? INT_TAL : (tag_r == TAG_STNUM) ? INT_ST : INT_SQ;
