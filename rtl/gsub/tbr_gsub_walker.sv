@@ -125,6 +125,8 @@ module tbr_gsub_walker
   logic        [       OFF_W-1:0] end2_nxt;
   logic        [       OFF_W-1:0] end3_r;
   logic        [       OFF_W-1:0] end3_nxt;
+  logic        [       OFF_W-1:0] end_cur_r;
+  logic        [       OFF_W-1:0] end_cur_nxt;
   logic        [       OFF_W-1:0] skip_last_r;
   logic        [       OFF_W-1:0] skip_last_nxt;
   logic        [             7:0] tag_r;
@@ -246,13 +248,9 @@ module tbr_gsub_walker
   logic                      eth_last;
   logic      [    OFF_W-1:0] pdu_end_fcs;
 
-  always_comb begin
-    case (level_r)
-      2'd1:    end_cur = end1_r;
-      2'd2:    end_cur = end2_r;
-      default: end_cur = end3_r;
-    endcase
-  end
+  // The end of the element being walked is kept in a register beside the
+  // level, so no level select stands in front of the header checks.
+  assign end_cur = end_cur_r;
 
   assign at_end = (level_r != 2'd0) && ({2'b00, off_r} == end_cur);
   assign off_next = {2'b00, off_r} + OFF_W'(1);
@@ -721,12 +719,21 @@ module tbr_gsub_walker
     end
   end
 
+  always_comb begin
+    case (level_nxt)
+      2'd1:    end_cur_nxt = end1_nxt;
+      2'd2:    end_cur_nxt = end2_nxt;
+      default: end_cur_nxt = end3_nxt;
+    endcase
+  end
+
   // values that only matter while their state or flag says so
   always_ff @(posedge i_clk) begin
     etype_hi_r  <= etype_hi_nxt;
     end1_r      <= end1_nxt;
     end2_r      <= end2_nxt;
     end3_r      <= end3_nxt;
+    end_cur_r   <= end_cur_nxt;
     skip_last_r <= skip_last_nxt;
     tag_r       <= tag_nxt;
     len_acc_r   <= len_acc_nxt;
@@ -793,6 +800,11 @@ module tbr_gsub_walker
   a_at_end_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {W_LEN, W_LENX}) |-> (at_end_r == at_end));
+
+  // the kept end follows the level
+  a_end_cur :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (level_r != 2'd0) |-> (end_cur_r == ((level_r == 2'd1) ? end1_r : (level_r == 2'd2) ? end2_r : end3_r)));
 
   // the walk never runs past the element it is in
   a_inside_parent :
