@@ -56,23 +56,20 @@ module tbr_clk_time
   // Wrap offsets, one cycle ahead of the nanoseconds stage
   // ===========================================================================
 
-  logic signed [NS_SUM_W-1:0] offset_r  [4];
-  logic signed [NS_SUM_W-1:0] offset_nxt[4];
+  logic signed [NS_SUM_W-1:0] offset_r[4];
   logic signed [NS_SUM_W-1:0] rate_ns;
 
   // The step offsets arrive with the rate already added, so the step flag
-  // only selects between a register and a sum.
+  // selects between a register and a sum and reaches no adder.
   assign rate_ns = $signed({25'd0, i_rate.ns});
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) offset_nxt[k] = i_step_go ? i_step_off[k] : rate_ns + WRAP[k];
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < 4; k++) offset_r[k] <= WRAP[k];
     end else begin
-      offset_r <= offset_nxt;
+      for (int k = 0; k < 4; k++) begin
+        offset_r[k] <= i_step_go ? i_step_off[k] : rate_ns + WRAP[k];
+      end
     end
   end
 
@@ -81,107 +78,50 @@ module tbr_clk_time
   // ===========================================================================
 
   // All four wrap candidates are formed in parallel and the sign bits pick
-  // one. The seconds change is passed on decoded, one flag for each of +2, +1
-  // and -1. The carry out of the lower 16 bits of each candidate is formed one
-  // cycle ahead for each pick the cycle before can make, and that pick selects
-  // it from registers, so the stage holds only the upper half of the chain.
-  // A lower half of all ones is flagged beside its carry, because the fraction
-  // carry that can still ripple through it comes a cycle later.
+  // one, so the stage holds a single 33-bit addition. The seconds change is
+  // passed on decoded, one flag for each of +2, +1 and -1. Each addition is
+  // split in two, with the upper half formed for both carries out of the
+  // lower half, because a full-width carry chain followed by the selection
+  // missed the core clock.
   localparam int unsigned NS_LO_W = 16;
   localparam int unsigned NS_HI_W = NS_SUM_W - NS_LO_W;
 
   logic        [    NS_W-1:0] ns_r;
-  logic        [         3:0] pick_r;
-  logic        [         3:0] lo_carry_r   [4];
-  logic        [         3:0] lo_full_r    [4];
   logic                       sec_up2_r;
   logic                       sec_up1_r;
   logic                       sec_down_r;
-  logic        [         3:0] lo_carry;
   logic        [   NS_LO_W:0] ns_lo_sum    [4];
-  logic        [ NS_HI_W-1:0] ns_hi_sum    [4];
+  logic        [ NS_HI_W-1:0] ns_hi_sum    [4] [2];
   logic signed [NS_SUM_W-1:0] ns_cand      [4];
   logic        [    NS_W-1:0] ns_nxt;
-  logic        [         3:0] pick;
   logic                       sec_up2_nxt;
   logic                       sec_up1_nxt;
   logic                       sec_down_nxt;
 
   always_comb begin
-    lo_carry = '0;
-    for (int j = 0; j < 4; j++) begin
-      if (pick_r[j]) lo_carry = lo_carry_r[j] | ({4{frac_carry_r}} & lo_full_r[j]);
-    end
     for (int k = 0; k < 4; k++) begin
       ns_lo_sum[k] = {1'b0, ns_r[NS_LO_W-1:0]} + {1'b0, offset_r[k][NS_LO_W-1:0]}
                    + (NS_LO_W + 1)'(frac_carry_r);
-      ns_hi_sum[k] = NS_HI_W'(ns_r[NS_W-1:NS_LO_W]) + offset_r[k][NS_SUM_W-1:NS_LO_W]
-                   + NS_HI_W'(lo_carry[k]);
-      ns_cand[k] = {ns_hi_sum[k], ns_lo_sum[k][NS_LO_W-1:0]};
+      for (int carry = 0; carry < 2; carry++) begin
+        ns_hi_sum[k][carry] = NS_HI_W'(ns_r[NS_W-1:NS_LO_W]) + offset_r[k][NS_SUM_W-1:NS_LO_W]
+                            + NS_HI_W'(carry);
+      end
+      ns_cand[k] = {ns_hi_sum[k][ns_lo_sum[k][NS_LO_W]], ns_lo_sum[k][NS_LO_W-1:0]};
     end
-    pick         = '0;
     sec_up2_nxt  = 1'b0;
     sec_up1_nxt  = 1'b0;
     sec_down_nxt = 1'b0;
     if (!ns_cand[3][NS_SUM_W-1]) begin
-      pick[3]     = 1'b1;
+      ns_nxt      = ns_cand[3][NS_W-1:0];
       sec_up2_nxt = 1'b1;
     end else if (!ns_cand[1][NS_SUM_W-1]) begin
-      pick[1]     = 1'b1;
+      ns_nxt      = ns_cand[1][NS_W-1:0];
       sec_up1_nxt = 1'b1;
     end else if (!ns_cand[0][NS_SUM_W-1]) begin
-      pick[0] = 1'b1;
+      ns_nxt = ns_cand[0][NS_W-1:0];
     end else begin
-      pick[2]      = 1'b1;
+      ns_nxt       = ns_cand[2][NS_W-1:0];
       sec_down_nxt = 1'b1;
-    end
-    ns_nxt = '0;
-    for (int k = 0; k < 4; k++) begin
-      if (pick[k]) ns_nxt = ns_cand[k][NS_W-1:0];
-    end
-  end
-
-  // a + b + c + carry is all ones in the lower bits, without a carry chain
-  function automatic logic ones_sum3(input logic [NS_LO_W-1:0] a, input logic [NS_LO_W-1:0] b,
-                                     input logic [NS_LO_W-1:0] c, input logic carry);
-    logic [NS_LO_W-1:0] sum;
-    logic [NS_LO_W-1:0] carries;
-    logic [NS_LO_W-1:0] pairs;
-    sum = a ^ b ^ c;
-    carries = {
-      (a[NS_LO_W-2:0] & b[NS_LO_W-2:0]) | (a[NS_LO_W-2:0] & c[NS_LO_W-2:0])
-               | (b[NS_LO_W-2:0] & c[NS_LO_W-2:0]),
-      carry
-    };
-    pairs = {sum[NS_LO_W-2:0] & carries[NS_LO_W-2:0], 1'b0};
-    return (~(sum ^ carries)) == pairs;
-  endfunction
-
-  // lower-half carries of the next cycle
-  logic [NS_LO_W:0] ahead_sum  [4] [4];
-  logic [NS_LO_W:0] set_sum    [4];
-  logic [      3:0] ahead_carry[4];
-  logic [      3:0] ahead_full [4];
-  logic [      3:0] set_carry;
-  logic [      3:0] set_full;
-
-  // Sum j k adds the next offset k to the lower half of candidate j in one
-  // addition. The carry out of candidate j lands in bit NS_LO_W as well and is
-  // taken back out.
-  always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      for (int k = 0; k < 4; k++) begin
-        ahead_sum[j][k] = {1'b0, ns_r[NS_LO_W-1:0]} + {1'b0, offset_r[j][NS_LO_W-1:0]}
-                        + {1'b0, offset_nxt[k][NS_LO_W-1:0]} + (NS_LO_W + 1)'(frac_carry_r);
-        ahead_carry[j][k] = ahead_sum[j][k][NS_LO_W] ^ lo_carry[j];
-        ahead_full[j][k] = ones_sum3(ns_r[NS_LO_W-1:0], offset_r[j][NS_LO_W-1:0],
-                                     offset_nxt[k][NS_LO_W-1:0], frac_carry_r);
-      end
-    end
-    for (int k = 0; k < 4; k++) begin
-      set_sum[k]   = {1'b0, i_set_ns[NS_LO_W-1:0]} + {1'b0, offset_nxt[k][NS_LO_W-1:0]};
-      set_carry[k] = set_sum[k][NS_LO_W];
-      set_full[k]  = ones_sum3(i_set_ns[NS_LO_W-1:0], offset_nxt[k][NS_LO_W-1:0], '0, 1'b0);
     end
   end
 
@@ -194,9 +134,6 @@ module tbr_clk_time
       sec_up2_r   <= 1'b0;
       sec_up1_r   <= 1'b0;
       sec_down_r  <= 1'b0;
-      pick_r      <= 4'b0001;
-      lo_carry_r  <= '{default: '0};
-      lo_full_r   <= '{default: '0};
       set_lo_go_r <= 1'b0;
       set_hi_go_r <= 1'b0;
     end else begin
@@ -205,17 +142,11 @@ module tbr_clk_time
         sec_up2_r  <= 1'b0;
         sec_up1_r  <= 1'b0;
         sec_down_r <= 1'b0;
-        pick_r     <= 4'b0001;
-        lo_carry_r <= '{default: set_carry};
-        lo_full_r  <= '{default: set_full};
       end else begin
         ns_r       <= ns_nxt;
         sec_up2_r  <= sec_up2_nxt;
         sec_up1_r  <= sec_up1_nxt;
         sec_down_r <= sec_down_nxt;
-        pick_r     <= pick;
-        lo_carry_r <= ahead_carry;
-        lo_full_r  <= ahead_full;
       end
       set_lo_go_r <= i_set_go;
       set_hi_go_r <= set_lo_go_r;
