@@ -430,3 +430,76 @@ in the plan itself.
      - Open. Marking a bad frame at its end would bring back H1; a fix needs
        a rule that recognizes a stomped frame on its next pass.
      - top level ``hsr_ring3_stomp_alien`` (a listed known issue)
+
+Faults found at the top level of the landed design
+==================================================
+
+Top-level runs of the landed design of both blocks showed the faults below.
+Each was mended at its cause, and the top-level tests were written from the
+specification before the mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Port A of the node releases a backlog of one-byte frames followed by a
+       tagged frame. Start words leave the receive port 8 cycles apart, so
+       two header requests of one port reach duplicate discard within its
+       20-cycle spacing, a verdict is never given, and the forward path pairs
+       every later verdict with the wrong frame until a reset.
+     - high
+     - The start-word spacing of the receive port is a parameter, and the
+       node's ports keep header records 20 cycles apart (``HSR_SOF_SPACING``).
+       The end records, the parse pairing, the owed verdicts and the host
+       verdict were checked against that spacing.
+     - ``gmii_rx_hsr_rounds`` (unit); top level ``hsr_rx_backlog_a``,
+       ``hsr_rx_backlog_b`` and ``hsr_rx_backlog_short_*``
+   * - F2
+     - A transmit reset of 1 to 3 cycles while a host frame with ``ts_req``
+       is on the wire. The MAC returns its SFD and underrun flags to zero, the
+       change reaches the lane while it is still up, and TX_FRAMES, UNDERRUNS
+       and the stamp FIFO each take one entry that belongs to no SFD.
+     - medium
+     - The transmit reset takes the LAN down through one synchronizer stage
+       more than the flags, in ``tbr_tx_port_state``, which the PRP lanes and
+       the node's transmit ports now share.
+     - ``tx_unit_reset_events`` (unit); top level ``tx_reset_sfd``
+   * - F3
+     - A receive clock that has not ticked since power-up, with its reset
+       held low, and a write-side acknowledge flop that powered up at 1. The
+       core side ends its flush on that level and pops up to 15 unwritten
+       words into classification, the host rings, duplicate discard and the
+       walker.
+     - high
+     - A side's flush ends only on a far acknowledge seen high after one seen
+       low since its reset, a far request counts only once it is asked, and
+       nothing is learned from a far side that is seen in reset. The
+       power-up order of the resets is no longer needed.
+     - ``async_fifo_*`` (unit, every power-up state of the stopped side); top
+       level ``rx_clock_late_*`` and ``hsr_powerup_rx_*``; ``make gate-xreset``
+       with ``+free_order``
+   * - F4
+     - allData element 0 is ``A2 01 83``, a one-byte structure holding only a
+       tag. The walker reads the length octet beyond its parent before it
+       marks the element malformed, and ``a_inside_parent`` fires. A tag as
+       the last byte of the PDU, with the length read from the FCS, was
+       counted cut off.
+     - medium
+     - The length states stop at the parent's end before they read an octet,
+       and the element is malformed (inside). The late cut-off outcome is
+       gone from the outcome table.
+     - ``gsub_header`` (unit); top level ``sub_nested_header``
+   * - F5
+     - A PRP pair of sequence s, then s + 64 on LAN A and s on LAN B ending in
+       the same cycle. The outputs follow rows C4 and C5, but the at-most-once
+       watcher of LAN B is disarmed only at the next edge and fires.
+     - low
+     - Port A's far frame of the same cycle disarms port B's check, and a far
+       frame in the cycle that picks the watched pair disarms its check.
+     - ``dd_far_same_cycle`` (unit); top level ``rx_dd_same_cycle``
