@@ -43,3 +43,18 @@ foreach port_name {i_gmii_tx_rst_n_a i_gmii_tx_rst_n_b} {
   set_max_delay -ignore_clock_latency -from $port -to [get_clocks clk_core] $tx_reset_to_core
   puts "reset crossing: $port_name to clk_core, max $tx_reset_to_core ps"
 }
+
+# A receive reset also enters the core through the receive FIFO's synchronizer
+# of the far side's reset. While that synchronizer shows the far side in
+# reset the core side only waits, and the far side's own handshake bits say
+# the same once its reset has acted, so no order between them matters. The
+# path is bounded by one receive period in place of the crossing bound of one
+# core period.
+foreach port_name {i_rx_rst_n i_gmii_rx_rst_n_a i_gmii_rx_rst_n_b} {
+  set port [get_ports -quiet $port_name]
+  if {[llength $port] == 0} {
+    continue
+  }
+  set_max_delay -ignore_clock_latency -from $port -to [get_clocks clk_core] 8000
+  puts "reset crossing: $port_name to clk_core, max 8000 ps"
+}
