@@ -50,7 +50,7 @@ foreach port_name {i_gmii_tx_rst_n_a i_gmii_tx_rst_n_b} {
 # the same once its reset has acted, so no order between them matters. The
 # path is bounded by one receive period in place of the crossing bound of one
 # core period.
-foreach port_name {i_rx_rst_n i_gmii_rx_rst_n_a i_gmii_rx_rst_n_b} {
+foreach port_name {i_rx_rst_n} {
   set port [get_ports -quiet $port_name]
   if {[llength $port] == 0} {
     continue
