@@ -93,6 +93,8 @@ package tbr_tb_pkg;
   // Ethernet helpers
   // ===========================================================================
 
+  localparam int ETH_HEADER_BYTES = 14;
+
   // reflected CRC-32 of IEEE 802.3, one bit at a time
   function automatic logic [31:0] crc32(bytes_t data, int first = 0, int count = -1);
     /*verilator no_inline_task*/
@@ -587,7 +589,8 @@ package tbr_tb_pkg;
       end else begin
         frame.fcs_good = fcs_ok(frame.raw);
         frame.data     = strip(frame.raw, 4);
-        if (pcap != null) pcap.write(frame.t_sfd, frame.data);
+        // a burst cut before the end of its MAC header is no frame for the capture
+        if (pcap != null && frame.data.size() >= ETH_HEADER_BYTES) pcap.write(frame.t_sfd, frame.data);
       end
       count++;
       frames.push_back(frame);
