@@ -131,23 +131,21 @@ ports to 85 to 91 % with both AXI4-Stream ports under backpressure.
 Every frame that the top-level tests transmit is written to a pcap and
 decoded by tshark's GOOSE, PRP and HSR dissectors in `make test`, which
 fails on a malformed packet or an expert item of warning severity or above.
-The last run decoded 16,444 frames of both blocks, 2,100 of them GOOSE with
+The last run decoded 16,951 frames of both blocks, 2,100 of them GOOSE with
 the PRP trailer, with no fault.
 
 The table gives the checks of `make ci` as run by `.ci/run` in a clean clone
-on 8 cores at 6e40c6c, for both blocks, while other work shared the machine
-for part of the run. That run stopped at `make mutants` on one row whose line
-had moved (M41); after the row was corrected, `make mutants` and
-`make formal` were run again in the same clone at 4f2635f.
+on 8 cores at 715fb40 (the RTL of f0aed8a), for both blocks, while synthesis
+and layout runs shared the machine.
 
 | Check | Result |
 | --- | --- |
-| `make test` | 269 passed, 0 failed, 1 known-issue test (`hsr_ring3_stomp_alien`); tshark decoded 16,444 frames of 206 captures (2,100 GOOSE with PRP trailer, 12,142 with HSR tag) with no fault |
-| `make coverage` | all RTL units of both blocks, reported together: 99.5 % of lines and 99.1 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %; the HSR units 98.7 to 100 % and 98.6 to 100 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
+| `make test` | 317 passed, 0 failed, 1 known-issue test (`hsr_ring3_stomp_alien`); tshark decoded 16,951 frames of 264 captures (2,100 GOOSE with PRP trailer, 12,608 with HSR tag) with no fault |
+| `make coverage` | all RTL units of both blocks, reported together: 99.5 % of lines and 99.1 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %; the HSR units 98.7 to 100 % and 98.4 to 100 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt`; 22.3 min |
 | `make mutants` | 60 rows (30 per block): 55 killed, 3 proved equivalent by eqy (M20, M28, M54), 2 waived by reading (M08, M42) |
-| `make formal` | 24 proofs: the 22 of the CI set pass in 7.8 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
+| `make formal` | 24 proofs: the 22 of the CI set pass in 5.3 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
 | `make lint`, `make elab` | clean for both tops |
-| `.ci/run` | 40.9 min up to `make mutants`: `make test` about 12 min with the capture check, `make coverage` 26.8 min |
+| `.ci/run` | passed in 43.6 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
 gives each with its depth and its process time in an earlier `.ci/run` of
@@ -180,17 +178,20 @@ figures in `pnr/summary.rst` (`make pnr-summary`). Both use the ASAP7
 libraries at 1,739 ps core (575 MHz) and 8,000 ps GMII (125 MHz). A run
 passes only with no negative endpoint at the stated clocks.
 
-`make synth` of the whole top at 38db365 passes with no negative endpoint,
-worst slack 31.9 ps at the slow corner (a transmit counter), 473,497 cells,
-137,798 µm², with 8 fakeram7_2048x39, 6 fakeram_256x64 and 132
-fakeregfile_128x64 macros. The walker input buffer's count, the worst path
-of the previous release at 2.2 ps, is now formed from the buffer's pointers.
-Every unit passes alone (`make synth-<unit>`, worst slack 7.6 ps in
-`tbr_gsub` on the walker state, run at 1db9008 with the RTL of this release's
-supervision counters). The layout figures below are those of the previous
-release's RTL; the changes since (the walker count, the clock unit's step
-offsets and nanoseconds adders, the ring's fit bit, the register findings)
-have not been laid out.
+All figures below come from runs of the committed RTL at f0aed8a (the
+synthesis records of the unit and node runs name 80f4898, which changes no
+file under `rtl/`). Each synthesis target builds from four seeds and keeps the
+best build by the layout estimate (`SYNTH_TRIES`, `tools/README.rst`).
+
+`make synth` of the whole top fails: worst slack -44.0 ps at the slow corner
+on 91 endpoints, 76 of them in the change-event queue's staging register of
+`tbr_gsub` (from the supervision pipeline's commit stage), 13 at the walker's
+kept element end and 2 in the supervision counters, with 474,883 cells,
+137,799 µm², 8 fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64
+macros. Every other unit passes alone (`make synth-<unit>`, worst slack from
+83.5 ps in `tbr_dd` to 244.8 ps in `tbr_classify`), and `make synth-gsub`
+fails by 31.7 ps on the walker's kept element end (18 endpoints). Known
+issues gives the paths cut in the RTL while the repairs were signed off.
 
 The whole top is laid out unit by unit. The table gives each layout's size,
 standard cells and area, its worst setup and hold slack at the slow (WC) and
@@ -198,28 +199,30 @@ fast (BC) corners, and the router's DRC count (`make pnr-<unit>`).
 
 | Unit | Size | Cells | Area µm² | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tbr_clk` | full | 4,425 | 623 | 245.7 / 897.2 | 57.1 / 17.4 | 0 | pass |
-| `tbr_gmii_rx` | full | 9,414 | 1,341 | 505.5 / 1,059.2 | 58.7 / 11.7 | 0 | pass |
-| `tbr_regs` | full | 24,212 | 16,709 | 234.3 / 756.3 | 65.3 / 15.2 | 0 | pass |
-| `tbr_classify` | full | 202,937 | 29,226 | 324.0 / 826.5 | 52.7 / 18.1 | 0 | pass |
+| `tbr_clk` | full | 4,294 | 620 | 236.5 / 771.9 | 57.9 / 18.4 | 0 | pass |
+| `tbr_gmii_rx` | full | 9,489 | 1,344 | 522.3 / 1,062.6 | 62.2 / 16.2 | 0 | pass |
+| `tbr_regs` | full | 24,375 | 16,714 | 182.4 / 739.2 | 69.0 / 19.5 | 0 | pass |
+| `tbr_classify` | full | 205,831 | 29,464 | 208.8 / 756.5 | 58.1 / 24.8 | 0 | pass |
 | `tbr_dd` | 4 nodes, 8-frame window | 13,025 | 1,809 | 219.7 / 741.0 | 50.7 / 14.9 | 0 | pass |
-| `tbr_tx` | 4 descriptors per queue | 54,838 | 25,587 | 280.1 / 788.1 | 46.6 / 11.3 | 0 | pass |
-| `tbr_gpub` | 16 publications | not read | not read | not timed | not timed | 422 best, 528 on the final RTL | fail |
-| `tbr_gsub` | full | not read | not read | not timed | not timed | 389 best, 2,414 on the final RTL | fail |
+| `tbr_tx` | 4 descriptors per queue | 55,084 | 25,653 | 171.4 / 279.0 | 20.1 / 3.5 | 0 | pass |
+| `tbr_gpub` | 16 publications | not read | not read | not timed | not timed | 489 | fail |
+| `tbr_gsub` | full | not read | not read | not timed | not timed | 1,878 | fail |
 
-`tbr_classify` and `tbr_tx` were laid out from 05343e4, whose RTL of those
-units is unchanged; the others from the final RTL. The equivalence checker
-proves every unit's synthesized netlist equal to its RTL (`make equiv`,
-exit 0 for all eight; `tbr_gmii_rx`, `tbr_classify` and `tbr_tx` were proved
-at earlier commits with the same RTL of those units), and the routed netlists of the six units that pass
-layout (`make equiv-<unit> NETLIST=…`, exit 0, from 4 s for `tbr_clk` to
-199 s for `tbr_classify`). The synthesized top passes `gate_smoke` in the
-simulator (`make gate-sim`: a trip reaches both LANs in 152.3 ns as a GOOSE
-frame with PRP trailer, and a PRP pair reaches the host once, 373 checks).
-Started from unknown values with every reset held one or sixteen cycles of
-its own clock in the stated power-up order, also with the GMII clocks
-starting 200 ns late, it leaves reset with every control output known
-(`make gate-xreset`).
+Every layout above is of f0aed8a. The equivalence checker proves the
+synthesized netlists of the six units whose RTL changed in the repairs
+(`tbr_clk`, `tbr_gmii_rx`, `tbr_dd`, `tbr_gsub`, `tbr_gpub`, `tbr_tx`) and
+the routed netlists of the four of them that pass layout equal to their RTL
+(`make equiv-<unit>`, with `NETLIST=…` for a routed one, exit 0 for each).
+`tbr_regs` and `tbr_classify`, whose RTL did not change, were proved at
+earlier commits (synthesized and routed netlists of those runs); their new
+layouts were not proved. The synthesized top passes `gate_smoke` in
+the simulator (`make gate-sim`: a trip reaches both LANs in 152.3 ns as a
+GOOSE frame with PRP trailer, and a PRP pair reaches the host once, 373
+checks). Started from unknown values with every reset held one or sixteen
+cycles of its own clock, it leaves reset with every control output known
+(`make gate-xreset`), also with the GMII clocks starting 200 ns late and
+with the core leaving reset before any GMII clock has ticked
+(`GATE_XRESET_ARGS=+free_order`).
 
 ## HSR ring node
 
@@ -319,12 +322,12 @@ the table under Measured results above:
 | Check | Result |
 | --- | --- |
 | `make lint`, `make elab` | clean for `tbr_hsr` (Verilator `-Wall`, slang, the elaboration check) |
-| `make test` | every unit, node and ring test of the node passes except `hsr_ring3_stomp_alien`, a listed known issue; 12,142 transmitted HSR frames decoded by tshark with no fault |
+| `make test` | every unit, node and ring test of the node passes except `hsr_ring3_stomp_alien`, a listed known issue; 12,608 transmitted HSR frames decoded by tshark with no fault |
 | `make mutants` | 30 rows of the node (M33 to M62): 28 killed, M54 proved equivalent by eqy through a copy of `dv/mutants/equiv.py` that reads the node's file list, M42 waived as equivalent by reading (the second waiver of the table, with M08) |
 | `make formal` | `hsr_fwd_order` (k-induction 2), `hsr_host_tx_once` (k-induction 1), `hsr_tx_choice` (k-induction 2) and their reach covers (20, 24 and 16 cycles) pass in the CI set; `doc/hsr/formal.rst` gives sizes and times |
-| `make coverage` | the node's units reach 98.7 to 100 % of lines and 98.6 to 100 % of branches (`hsr_regs` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
+| `make coverage` | the node's units reach 98.7 to 100 % of lines and 98.4 to 100 % of branches (`hsr_regs` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
 | `make model` | the four Murphi models pass (`hsr_dd_msg` 43 s, `hsr_dd_pipe` 19 s in the run; `doc/hsr/dd_model.rst`) |
-| `make synth-hsr` | fails by 6.7 ps on the clock unit's nanoseconds loop at 38db365 (Known issues); every unit passes alone |
+| `make synth-hsr` | fails by 1.6 ps on the clock unit's nanoseconds loop at f0aed8a (Known issues); every unit passes alone |
 
 Layout, equivalence of the node's netlists and the gate-level runs have not
 been run for the node; the proof of duplicate discard at 4 nodes and an
@@ -332,32 +335,31 @@ been run for the node; the proof of duplicate discard at 4 nodes and an
 
 ## Known issues
 
-No test of `make test` fails. The reset test from an unknown state fails in
-one case outside the stated power-up order and is listed in
-`dv/known_issues.txt`. The other lines below are targets not met, checks not
-run and weaknesses found by the designers, the verifiers, the review or by
-reading. By the tests and the reading done, none of them changes the content
+One test of `make test`, `hsr_ring3_stomp_alien`, fails and is listed in
+`dv/known_issues.txt` (row HSR ring). The lines below are targets not met,
+checks not run and weaknesses found by the designers, the verifiers, the
+review or by reading. By the tests and the reading done, none of them changes the content
 of a frame or hangs the block. The duplicate-discard limits deliver a frame
 twice or drop it outside the network and node bounds stated in
 `doc/interface/dd.rst`.
 
 | Area | Issue |
 | --- | --- |
-| layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations (best of two settings each: 422 and 389 at 05343e4, spacing, end-of-line and short faults on M4 at macro pin edges; 528 and 2,414 with the same settings on the final RTL), so neither has routed timing, and no routed `tbr_gsub` netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` were laid out at reduced sizes (`pnr/sizes.mk`). |
-| synthesis | `make synth-gsub` alone passes with 7.6 ps on the walker state, under the 20 ps that the other units keep; in the whole top the worst endpoint has 31.9 ps. Whole-top runs move by tens of picoseconds between builds of unchanged units. |
-| reset | `gate_xreset_free_order`: when the core leaves reset before a GMII clock has ticked under its own reset, which the stated power-up order forbids, the netlist simulation keeps `tx_en`, `tx_er`, `o_axis_rx_tvalid` and `o_sub_quality` unknown. |
+| layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations, 489 and 1,878 at f0aed8a (best of two settings in an earlier release: 422 and 389, spacing, end-of-line and short faults on M4 at macro pin edges), so neither has routed timing and neither routed netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` are laid out at reduced sizes (`pnr/sizes.mk`). The node's units are not laid out. |
+| synthesis | `make synth` of the whole top misses the core clock at f0aed8a by 44.0 ps on 91 endpoints in `tbr_gsub` (the change-event queue's staging register, the walker's kept element end, two counters), and `make synth-gsub` alone by 31.7 ps on the walker's kept element end. Every other unit passes alone. While the repairs were signed off, runs of the whole top moved between -88.3 and +9.4 ps as the text changed elsewhere, on paths that pass with margin in their own unit's run (high-fan-out nets left unbuffered, carry chains built as ripple). The paths that failed were cut in the RTL one after another (the publisher's TAL product, the ingress stamp's seconds, the transmit express queue's full flag, the clock unit's step offsets, the supervision counters, the timer wheel's lowest-bit clear, the walker's header room and its kept element end), and each cut moved the worst endpoint elsewhere; a look-ahead of the nanoseconds carries was tried and taken out again. The miss stands at its final figure, -44.0 ps. |
+| reset | By reading, the write-side reset of each transmit FIFO is formed from the core reset and the lane's flush request and enters the transmit domain's synchronizer of the far reset as a combinational signal, which a clock-crossing check may flag; a glitch there only delays the handshake by a cycle. The ready and valid of a FIFO side are not gated by that side's own reset, so a word can still move at the first edge of a reset; the scoreboard of `async_fifo_*` allows for it. |
 | receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
-| supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. |
+| supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. The walker's last cut-off arm of the outcome decode can no longer be reached, since no header is read past its parent's end. |
 | duplicate discard | A LAN returning with a backlog during a restart delivers the whole backlog again (review V5). A restart is confirmed only once the node has been quiet for 100 ms, so a node that restarts its numbers without that silence has the frames that fall into its old window discarded until then. A pair delayed on both LANs by more than 100 ms is taken for a restart and delivered again, a backlog that returns more than 80 ms after the node stopped can leave a trial that a later restart confirms, and a restart within 20 ms of the old stream's last out-of-window copy can meet that copy's trial; no test covers these limits. A restart with a LAN skew of 64 frames or more delivers the late LAN's copies again. Raising the forget time can bring back an entry that had expired until the sweep removes it. |
 | proofs | `dd_first` and `dd_once` reach one request per port from their start state. One valid entry per node is assumed in the unit proofs and checked only by a simulation assertion. `tx_stale` holds two queued descriptors per LAN only in the long run, and presets are outside it. The Murphi message model `dd_msg` took 354 s in `make model` under load, over the five-minute aim (233 s alone). |
 | transmit | The worst trip-to-SFD by the units' stated bounds is 390.4 ns of 400 ns. |
 | registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. There is no global enable or soft reset register. |
 | coverage | Functions in packages (`tbr_regs_pkg.sv`, `tbr_tx_pkg.sv`) get no line or branch points in Verilator, so their arms are not measured. A case arm that ends in `return` inside a function is not counted either, which is why the publisher's read-back functions assign a result and return once. |
 | HSR ring | A frame whose source MAC is no node of the ring and that arrives with a bad CRC (a bit error in its source address, or a frame of a source that has left the ring or stands behind a RedBox) is started by cut-through and stomped again at every node, and no node takes it as its own, so it goes round without end (`hsr_ring3_stomp_alien`, listed in `dv/known_issues.txt`; review record N2). Marking a bad frame at its end would bring back review finding H1; the fix needs a rule that recognizes a stomped frame on its next pass. |
-| HSR synthesis | `make synth-hsr` fails by 6.7 ps at 38db365 on the `tbr_clk` nanoseconds loop (`frac_carry_r` to `ns_r`) inside the node, with every other endpoint met and every unit passing alone (`syn/summary.rst`). Node runs have moved between -155.6 ps and +80.6 ps as other units changed during this work; the same clock unit passes in the PRP top (+31.9 ps). |
+| HSR synthesis | `make synth-hsr` misses the core clock by 1.6 ps at f0aed8a on one endpoint of the `tbr_clk` nanoseconds loop (`frac_carry_r` to `ns_r[29]`); every HSR unit passes alone (48.2 to 240.3 ps). The same loop passes in the PRP unit run (100.7 ps) and was at -6.7 ps in the node's run of the previous release. |
 | HSR forwarding | A frame whose end arrives before its forwarding verdict (words less than three cycles apart, only while a receive FIFO empties a backlog) is dropped and counted. A frame forwarded and then flushed before it is sent still marks the other port's window. A flush cuts a started frame with no end word, and the transmit port closes it. The 500,000-frame line-rate burst of the plan is not simulated (`hsr_line_rate` runs 3,000 frames each way). |
 | HSR host receive | A frame whose start word arrives before the previous frame's host verdict (22 cycles after its end, only with gaps under the standard minimum) is dropped whole. |
 | HSR duplicate discard | The restart limits of `tbr_dd` hold for the host window: a copy more than a window behind a new stream that is not yet confirmed is delivered a second time (`hsr_dd_restart_m3`). QUIET and TRIAL_LIFE are fixed constants. The message model allows one fault per run; two cases that need two faults in one run (a host mark for an unstored copy decided as a second copy, and a main-window decision that leaves the trial open) were not reached (`doc/hsr/dd_model.rst`). |
 | HSR testbench | The node model checks the transmit choice through the specification's two waiting bounds, not the exact choice order, and the relative timing of a header and a frame end within about 25 byte times. It runs no aging sweep. Host frames of 14 or 15 bytes with 0x8100 at bytes 12 and 13 are not sent, because tshark takes the tagged frame as malformed. |
 | HSR checks | The duplicate-discard proof of the node (each source and sequence at most once per port and to the host, the first admitted copy forwarded, at 4 nodes and an 8-frame window), layout of the node's units, equivalence of their netlists and the node's gate-level runs are not done. `dv/mutants/equiv.py` cannot elaborate an HSR unit, so the proof of M54 ran through a copy that reads the node's file list. The coverage script reports the node's units in one block with the PRP units and has no cover points of the node yet. |
-| testbench | A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. The transmit unit tests write their captures under `build/test/` whatever build folder is given, and `dv/mutants/run.py` runs only through make. |
+| testbench | A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. The transmit unit tests write their captures under `build/test/` whatever build folder is given, and `dv/mutants/run.py` runs only through make. `tx_frames_sfd` reads TX_FRAMES with the handshake on the second core edge after the SFD, while `doc/interface/tx.rst` promises the count from the first. The model of the PRP testbench decides duplicate discard in the order in which the two receive drivers report frame ends, so frames of both LANs ending on one edge need the care that `rx_dd_same_cycle` takes. In `hsr_reset_rx_a` and `hsr_reset_rx_b`, a frame that starts in the first receive cycle after the reset is still taken with one cycle to spare; were it ignored, the model would report the next frame as unexpected. The at-most-once assertions of `tbr_dd` are off in the cycle that picks the watched pair; the bound stream assertions of the top-level testbench cover that cycle. |
