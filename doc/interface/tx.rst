@@ -600,17 +600,17 @@ read into its FIFO is abandoned, and the core side of its FIFO is reset for one
 cycle, which starts a flush. The flush makes the transmitter end the burst on
 the wire in the cycle after it sees the flush, without FCS. A change of the
 transmitter's SFD or underrun flag that reaches the core while the LAN is down
-is ignored, so an SFD launched in the last two or three transmit cycles before
-the transmitter sees the flush is neither counted in TX_FRAMES nor stamped.
-Nothing is queued
-for a LAN that is down, and its buffer room is never waited for. The LAN comes
-up again once all four conditions hold, which includes the end of the flush
-handshake. A LAN whose transmit clock stops is taken down 577 core cycles
-(1.0 µs) after the last change of the divided clock reached the core, without
-a handshake with the stopped side. Until then its full buffers may hold off
-the builder and the host path. When the clock restarts, the waiting flush ends
-the burst that the clock stop interrupted after at most three more transmit
-cycles.
+is ignored, so a burst cut with at most one byte after its SFD is neither
+counted in TX_FRAMES nor stamped, one with two bytes after its SFD may or may
+not be, and one with three or more is counted and stamped; a cut frame is
+stamped exactly when it is counted. Nothing is queued for a LAN that is down,
+and its buffer room is never waited for. The LAN comes up again once all four
+conditions hold, which includes the end of the flush handshake. A LAN whose
+transmit clock stops is taken down 577 core cycles (1.0 µs) after the last
+change of the divided clock reached the core, without a handshake with the
+stopped side. Until then its full buffers may hold off the builder and the host
+path. When the clock restarts, the waiting flush ends the burst that the clock
+stop interrupted after at most three more transmit cycles.
 
 The transmitter's SFD and underrun flags return to zero in the first cycle of
 its reset, so a flag that was set changes although no SFD was launched and no
