@@ -355,7 +355,13 @@ When one of them fails, ``o_up`` falls in the next cycle, and in the cycle in
 which it fails the choice state is cleared, the frame being read is
 abandoned, the head buffers are emptied and the core side of the transmit FIFO
 is reset for one cycle. The flush makes the transmitter end the burst on the
-wire in the cycle after it sees it, without FCS and without TX_ER. While the
+wire in the cycle after it sees it, without FCS and without TX_ER. A change of
+the transmitter's SFD flag that reaches the core while the port is down is
+ignored, so a burst cut with at most one byte after its SFD raises neither
+``sent_fwd`` nor ``sent_local`` (SENT_FWD_x, SENT_LOCAL_x) and pushes no stamp,
+one with two bytes after its SFD may or may not, and one with three or more
+raises its event and, for a local frame with ``ts_req`` set, pushes its stamp;
+a cut local frame pushes its stamp exactly when it raises its event. While the
 port is down nothing is chosen, no ``o_*_ready`` is high and the frame-queued
 level is low. ``tbr_hsr_host`` then counts its frames as sent on this port,
 and ``tbr_hsr_fwd`` flushes its buffer. The port comes up again in the cycle
