@@ -378,8 +378,10 @@ after. The return of the flags to zero, launched one transmit cycle after
 ``i_tx_rst_n`` falls, then finds the port down and is ignored. The flag of an
 SFD launched in the last transmit cycle before the reset still arrives while
 the port is up and is counted. Both orders hold with one cycle of
-synchronizer uncertainty on either signal as long as a transmit cycle lasts
-at least three core cycles (8 ns against 1.74 ns).
+synchronizer uncertainty on either signal as long as the transmit reset
+(``i_gmii_tx_rst_n_a`` or ``i_gmii_tx_rst_n_b`` of the node) reaches the
+core's synchronizer within a transmit period less three core periods (2.78 ns)
+of the transmit clock edge that it follows.
 
 Resets
 ======
