@@ -28,33 +28,32 @@ foreach {port_name clock_name period} $reset_budgets {
   puts "reset delay: $port_name on $clock_name, max $max_delay ps, min 0"
 }
 
-# A transmit reset also enters the core through the synchronizer of its LAN's
-# port state, which must take the LAN down before the flags that the reset
-# returns to zero one transmit cycle later. With one cycle of synchronizer
-# uncertainty that holds while the reset reaches the synchronizer within a
-# transmit period less three core periods of its transmit edge, so this
-# bound replaces the crossing bound of one core period.
-set tx_reset_to_core [expr {8000 - 3 * 1739}]
-foreach port_name {i_gmii_tx_rst_n_a i_gmii_tx_rst_n_b} {
-  set port [get_ports -quiet $port_name]
-  if {[llength $port] == 0} {
-    continue
-  }
-  set_max_delay -ignore_clock_latency -from $port -to [get_clocks clk_core] $tx_reset_to_core
-  puts "reset crossing: $port_name to clk_core, max $tx_reset_to_core ps"
-}
+# Two resets also enter the core through a synchronizer of their own, and
+# each gets a bound in place of the crossing bound of one core period.
+#
+# A transmit reset enters through the synchronizer of its LAN's port state,
+# which must take the LAN down before the flags that the reset returns to zero
+# one transmit cycle later. With one cycle of synchronizer uncertainty that
+# holds while the reset reaches the synchronizer within a transmit period less
+# three core periods of its transmit edge.
+#
+# A receive reset enters through the receive FIFO's synchronizer of the far
+# side's reset. While that synchronizer shows the far side in reset the core
+# side only waits, and the far side's own handshake bits say the same once its
+# reset has acted, so no order between them matters: one receive period.
 
-# A receive reset also enters the core through the receive FIFO's synchronizer
-# of the far side's reset. While that synchronizer shows the far side in
-# reset the core side only waits, and the far side's own handshake bits say
-# the same once its reset has acted, so no order between them matters. The
-# path is bounded by one receive period in place of the crossing bound of one
-# core period.
-foreach port_name {i_rx_rst_n} {
+# reset port        bound into clk_core (ps)
+set reset_crossings [list \
+  i_gmii_tx_rst_n_a [expr {8000 - 3 * 1739}] \
+  i_gmii_tx_rst_n_b [expr {8000 - 3 * 1739}] \
+  i_rx_rst_n        8000 \
+]
+
+foreach {port_name max_delay} $reset_crossings {
   set port [get_ports -quiet $port_name]
   if {[llength $port] == 0} {
     continue
   }
-  set_max_delay -ignore_clock_latency -from $port -to [get_clocks clk_core] 8000
-  puts "reset crossing: $port_name to clk_core, max 8000 ps"
+  set_max_delay -ignore_clock_latency -from $port -to [get_clocks clk_core] $max_delay
+  puts "reset crossing: $port_name to clk_core, max $max_delay ps"
 }
