@@ -86,7 +86,7 @@ equiv-summary:
 # Gate-level runs of the whole top in Poppy
 # -----------------------------------------------------------------------------
 
-# make gate-sim        the test gate_smoke on the netlist of make synth
+# make gate-sim        the test gate_smoke on the netlist of make synth-prp
 # make gate-xreset     the netlist from X, every reset held for each count of
 #                      GATE_RESET_CYCLES edges of its own clock, then every
 #                      control output known
@@ -106,12 +106,12 @@ GATE_CELLS         = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DI
 # cell models without timing, so every register starts at x
 GATE_SIM = poppy sim -nospecify --threads $(GATE_THREADS) $(GATE_CELLS) -f $(MACRO_F) $(GATE_NETLIST)
 
-# the netlist of make synth is built when missing; a synthesis that misses
+# the netlist of make synth-prp is built when missing; a synthesis that misses
 # timing still leaves its netlist
 define gate_netlist
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@if [ ! -f $(GATE_NETLIST) ] && [ "$(GATE_NETLIST)" = "$(SYNTH_DIR)/top/netlist.v" ]; then \
-	  $(MAKE) --no-print-directory synth || echo "synthesis of the top reported a failure"; \
+	  $(MAKE) --no-print-directory synth-prp || echo "synthesis of the top reported a failure"; \
 	fi
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
 endef

@@ -2,7 +2,9 @@
 # synth.mk : gatesyn runs of the whole top and of each unit
 # =============================================================================
 
-# make synth            whole top (rtl/tbr_prp.f), syn/tbr_prp.sdc
+# make synth            every block whole: synth-prp, then synth-hsr; fails if
+#                       either misses
+# make synth-prp        whole PRP block (rtl/tbr_prp.f), syn/tbr_prp.sdc
 # make synth-<unit>     one unit alone, syn/tbr_unit.sdc
 # make synth-hsr        whole HSR node (rtl/tbr_hsr.f), syn/tbr_hsr.sdc
 # make synth-hsr_<unit> one HSR unit alone, syn/tbr_unit.sdc
@@ -76,11 +78,18 @@ define synth_run
 	@python3 tools/synth_summary.py --check $(SYNTH_DIR)/$(2)
 endef
 
-.PHONY: synth synth-hsr synth-summary synth-snapshot $(addprefix synth-,$(SYNTH_UNITS)) \
+.PHONY: synth synth-prp synth-hsr synth-summary synth-snapshot $(addprefix synth-,$(SYNTH_UNITS)) \
   $(addprefix synth-,$(SYNTH_HSR_UNITS))
 
+# both blocks run even when the first misses
 synth:
-	$(call synth_run,tbr_prp,$(call synth_folder,top),syn/tbr_prp.sdc,$(SYNTH_KEEP),$(RTL_F),make synth)
+	@status=0; \
+	  $(MAKE) --no-print-directory synth-prp || status=1; \
+	  $(MAKE) --no-print-directory synth-hsr || status=1; \
+	  exit $$status
+
+synth-prp:
+	$(call synth_run,tbr_prp,$(call synth_folder,top),syn/tbr_prp.sdc,$(SYNTH_KEEP),$(RTL_F),make synth-prp)
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call synth_run,tbr_$*,$(call synth_folder,$*),syn/tbr_unit.sdc,,rtl/common/tbr_common.f rtl/$*/tbr_$*.f,make synth-$*)

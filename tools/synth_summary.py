@@ -31,7 +31,7 @@ UNIT_ORDER = ["clk", "gmii_rx", "classify", "dd", "regs", "gsub", "gpub", "tx"]
 HSR_UNIT_ORDER = ["hsr_parse", "hsr_dd", "hsr_fwd", "hsr_tx", "hsr_host", "hsr_regs"]
 
 # whole-design runs: folder name, top module and the target that makes it
-WHOLE_RUNS = [("top", "tbr_prp", "make synth"), ("hsr", "tbr_hsr", "make synth-hsr")]
+WHOLE_RUNS = [("top", "tbr_prp", "make synth-prp"), ("hsr", "tbr_hsr", "make synth-hsr")]
 
 
 class ReportError(Exception):
