@@ -44,6 +44,10 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLD
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Vias are kept out of the open strip between a macro's pins and its
+# obstruction, which the router could not space from the macro's stripes.
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_pin_strips.tcl
+
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
