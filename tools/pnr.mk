@@ -13,10 +13,14 @@
 # with the options of make synth-<unit> (same-polarity registers), and the
 # netlist goes to the flow as SYNTH_NETLIST_FILES. The flow's own synthesis
 # outputs are marked up to date with -o so that the flow does not rebuild them.
+#
+# The HSR node's own units run after the PRP units, each with the extra
+# sources that tools/synth.mk gives it (SYNTH_SOURCES_<unit>). The clock and
+# receive units are shared by both blocks and are laid out once.
 
 include pnr/sizes.mk
 
-PNR_UNITS   := clk gmii_rx regs dd gpub tx gsub classify
+PNR_UNITS   := clk gmii_rx regs dd gpub tx gsub classify $(SYNTH_HSR_UNITS)
 PNR_CORES   ?= 4
 PNR_DIR      = $(BUILD)/pnr
 PNR_EXE     ?= /usr/local/bin/laypnr
@@ -50,7 +54,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  SYNTH_DEFINES="$(PNR_DEFINES_$*)" SYNTH_PARAMETERS="$(PNR_PARAMETERS_$*)" \
 	  gatesyn --run-record $$run/synth/run.json $(abspath tools/synth.tcl) \
 	    tbr_$* $$run/synth $(abspath syn/tbr_unit.sdc) "" \
-	    rtl/common/tbr_common.f rtl/$*/tbr_$*.f > $$run/synth/synth.log 2>&1 \
+	    rtl/common/tbr_common.f $(SYNTH_SOURCES_$*) rtl/$*/tbr_$*.f > $$run/synth/synth.log 2>&1 \
 	    || { echo "synthesis of tbr_$* failed, see $$run/synth/synth.log"; exit 1; }; \
 	  mkdir -p $$results; \
 	  cp $$run/synth/netlist.v $$results/1_2_yosys.v; \
