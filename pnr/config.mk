@@ -58,6 +58,19 @@ CORE_UTILIZATION_dd       = 40
 CORE_UTILIZATION_gpub     = 35
 CORE_UTILIZATION_tx       = 30
 CORE_UTILIZATION_gsub     = 35
+CORE_UTILIZATION_hsr_parse = 50
+CORE_UTILIZATION_hsr_dd    = 40
+CORE_UTILIZATION_hsr_tx    = 45
+CORE_UTILIZATION_hsr_regs  = 45
+
+# The one RAM of the HSR forwarding unit is taller than the core that its
+# cells would need, so the share is set low enough for the RAM to fit.
+CORE_UTILIZATION_hsr_fwd   = 10
+
+# The HSR host unit takes a high share despite its seven RAMs, because a
+# larger die deepens the clock tree and the hold padding on its wide inputs
+# then costs setup.
+CORE_UTILIZATION_hsr_host  = 60
 
 export CORE_UTILIZATION  ?= $(CORE_UTILIZATION_$(UNIT))
 export CORE_ASPECT_RATIO  = 1
