@@ -15,6 +15,7 @@ set reset_budgets {
   i_rx_rst_n        clk_rx    8000
   i_gmii_tx_rst_n_a clk_tx_a  8000
   i_gmii_tx_rst_n_b clk_tx_b  8000
+  i_tx_rst_n        clk_tx    8000
 }
 
 foreach {port_name clock_name period} $reset_budgets {
@@ -31,9 +32,10 @@ foreach {port_name clock_name period} $reset_budgets {
 # Two resets also enter the core through a synchronizer of their own, and
 # each gets a bound in place of the crossing bound of one core period.
 #
-# A transmit reset enters through the synchronizer of its LAN's port state,
-# which must take the LAN down before the flags that the reset returns to zero
-# one transmit cycle later. With one cycle of synchronizer uncertainty that
+# A transmit reset enters through the synchronizer of its port state (each
+# LAN of the PRP transmitter, or the one port of an HSR transmitter), which
+# must take the port down before the flags that the reset returns to zero one
+# transmit cycle later. With one cycle of synchronizer uncertainty that
 # holds while the reset reaches the synchronizer within a transmit period less
 # three core periods of its transmit edge.
 #
@@ -46,6 +48,7 @@ foreach {port_name clock_name period} $reset_budgets {
 set reset_crossings [list \
   i_gmii_tx_rst_n_a [expr {8000 - 3 * 1739}] \
   i_gmii_tx_rst_n_b [expr {8000 - 3 * 1739}] \
+  i_tx_rst_n        [expr {8000 - 3 * 1739}] \
   i_rx_rst_n        8000 \
 ]
 
