@@ -54,14 +54,14 @@ export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_pin_strips.tcl
 
 # Units with macros get a lower cell share of the core, as the macros and
 # their halos take part of it.
-CORE_UTILIZATION_clk      = 50
-CORE_UTILIZATION_gmii_rx  = 50
-CORE_UTILIZATION_classify = 45
-CORE_UTILIZATION_regs     = 30
-CORE_UTILIZATION_dd       = 40
-CORE_UTILIZATION_gpub     = 35
-CORE_UTILIZATION_tx       = 30
-CORE_UTILIZATION_gsub     = 35
+CORE_UTILIZATION_clk       = 50
+CORE_UTILIZATION_gmii_rx   = 50
+CORE_UTILIZATION_classify  = 45
+CORE_UTILIZATION_regs      = 30
+CORE_UTILIZATION_dd        = 40
+CORE_UTILIZATION_gpub      = 35
+CORE_UTILIZATION_tx        = 30
+CORE_UTILIZATION_gsub      = 35
 CORE_UTILIZATION_hsr_parse = 50
 CORE_UTILIZATION_hsr_dd    = 40
 CORE_UTILIZATION_hsr_tx    = 45
