@@ -86,20 +86,25 @@ module tbr_gsub_pipe
     logic [NS_W-1:0]     ts_ns;
   } c2_t;
 
-  c1_t                             c1_r;
-  c2_t                             c2_r;
-  logic                            c3_valid_r;
-  logic                            c3_touch_r;
-  logic [SUB_W-1:0]                c3_sub_r;
+  c1_t                                 c1_r;
+  c2_t                                 c2_r;
+  logic                                c3_valid_r;
+  logic                                c3_touch_r;
+  logic [    SUB_W-1:0]                c3_sub_r;
+
+  // old state of the operation, read in stage 1
+  logic [    SUB_N-1:0]                c1_sel_r;
+  logic [ MEMBER_N-1:0]                c2_old_data_r;
+  logic [QUALITY_W-1:0]                c2_old_quality_r;
 
   // ===========================================================================
   // Supervision state in flops
   // ===========================================================================
 
-  logic [SUB_N-1:0][ MEMBER_N-1:0] data_r;
-  logic [SUB_N-1:0][QUALITY_W-1:0] quality_r;
-  logic [SUB_N-1:0]                known_r;
-  logic [SUB_N-1:0]                sched_r;
+  logic [    SUB_N-1:0][ MEMBER_N-1:0] data_r;
+  logic [    SUB_N-1:0][QUALITY_W-1:0] quality_r;
+  logic [    SUB_N-1:0]                known_r;
+  logic [    SUB_N-1:0]                sched_r;
 
   assign o_data    = data_r;
   assign o_quality = quality_r;
@@ -154,19 +159,24 @@ module tbr_gsub_pipe
     end
   end
 
+  // The state read of stage 1 takes a one-hot select decoded here, so its
+  // wide multiplexer does not wait for a decode of c1_r.sub.
+  logic [SUB_W-1:0] c0_sub;
+
+  always_comb begin
+    if (gnt_a || gnt_b) c0_sub = frame_sel.sub;
+    else if (gnt_config) c0_sub = i_config_sub;
+    else c0_sub = i_check_sub;
+  end
+
   always_ff @(posedge i_clk) begin
     c1_r.frame    <= frame_sel;
     c1_r.check_us <= i_check_us;
-    if (gnt_a || gnt_b) begin
-      c1_r.kind <= OP_FRAME;
-      c1_r.sub  <= frame_sel.sub;
-    end else if (gnt_config) begin
-      c1_r.kind <= OP_CONFIG;
-      c1_r.sub  <= i_config_sub;
-    end else begin
-      c1_r.kind <= OP_CHECK;
-      c1_r.sub  <= i_check_sub;
-    end
+    c1_r.sub      <= c0_sub;
+    c1_sel_r      <= SUB_N'(1) << c0_sub;
+    if (gnt_a || gnt_b) c1_r.kind <= OP_FRAME;
+    else if (gnt_config) c1_r.kind <= OP_CONFIG;
+    else c1_r.kind <= OP_CHECK;
   end
 
   // ===========================================================================
@@ -266,6 +276,7 @@ module tbr_gsub_pipe
   logic                   c2_commit;
   logic                   c2_expire;
   logic                   c2_config;
+  logic                   c2_write;
   logic   [ MEMBER_N-1:0] old_data;
   logic   [QUALITY_W-1:0] old_quality;
   logic   [ MEMBER_N-1:0] new_data;
@@ -275,8 +286,9 @@ module tbr_gsub_pipe
   assign c2_commit = c2_r.valid && c2_r.kind == OP_FRAME && c2_r.outcome == OUT_GOOD && c2_r.commit;
   assign c2_expire = c2_r.valid && c2_r.kind == OP_CHECK && c2_r.due;
   assign c2_config = c2_r.valid && c2_r.kind == OP_CONFIG;
-  assign old_data = data_r[c2_r.sub];
-  assign old_quality = quality_r[c2_r.sub];
+  assign c2_write = c2_commit || c2_expire || c2_config;
+  assign old_data = c2_old_data_r;
+  assign old_quality = c2_old_quality_r;
 
   always_comb begin
     new_data    = old_data;
@@ -307,7 +319,7 @@ module tbr_gsub_pipe
       c3_touch_r <= 1'b0;
       c3_sub_r   <= '0;
     end else begin
-      if (c2_commit || c2_expire || c2_config) begin
+      if (c2_write) begin
         data_r[c2_r.sub]    <= new_data;
         quality_r[c2_r.sub] <= new_quality;
         sched_r[c2_r.sub]   <= c2_commit;
@@ -318,14 +330,39 @@ module tbr_gsub_pipe
     end
   end
 
+  // ===========================================================================
+  // Stage 1: state read for stage 2
+  // ===========================================================================
+
+  // Stage 2 writes the state of its own operation at the end of the cycle in
+  // which stage 1 reads, so a read of the same subscription takes that write.
+  logic                 read_fwd;
+  logic [ MEMBER_N-1:0] read_data;
+  logic [QUALITY_W-1:0] read_quality;
+
+  always_comb begin
+    read_data    = '0;
+    read_quality = '0;
+    for (int sub = 0; sub < SUB_N; sub++) begin
+      read_data |= data_r[sub] & {MEMBER_N{c1_sel_r[sub]}};
+      read_quality |= quality_r[sub] & {QUALITY_W{c1_sel_r[sub]}};
+    end
+  end
+
+  assign read_fwd = c2_write && (c2_r.sub == c1_r.sub);
+
+  always_ff @(posedge i_clk) begin
+    c2_old_data_r    <= read_fwd ? new_data : read_data;
+    c2_old_quality_r <= read_fwd ? new_quality : read_quality;
+  end
+
   assign dl_wr_en = c2_commit;
   assign o_insert_valid = c2_commit;
   assign o_insert_sub = c2_r.sub;
   assign o_insert_slot = c2_r.deadline[SLOT_W-1:0];
   assign o_config_done = c2_config;
 
-  assign o_event_valid  = (c2_commit || c2_expire || c2_config)
-                          && (new_data != old_data || new_quality != old_quality);
+  assign o_event_valid = c2_write && (new_data != old_data || new_quality != old_quality);
   assign o_event = '{
           ts_sec: (c2_r.kind == OP_FRAME) ? c2_r.ts_sec : i_ptp_sec,
           ts_ns: (c2_r.kind == OP_FRAME) ? c2_r.ts_ns : i_ptp_ns,
@@ -404,6 +441,15 @@ module tbr_gsub_pipe
   // a state is committed only with a known pair stored
   a_known_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_commit |-> known_r[c2_r.sub]);
+
+  // the state read of stage 1 is the state that stage 2 sees
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c1_r.valid |-> (c1_sel_r == SUB_N'(1) << c1_r.sub));
+
+  a_old_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c2_r.valid |-> (c2_old_data_r == data_r[c2_r.sub] && c2_old_quality_r == quality_r[c2_r.sub]));
 
   a_ret_follows_gnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_check |=> o_check_ret);
