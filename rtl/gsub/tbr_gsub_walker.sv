@@ -127,6 +127,10 @@ module tbr_gsub_walker
   logic        [       OFF_W-1:0] end3_nxt;
   logic        [       OFF_W-1:0] end_cur_r;
   logic        [       OFF_W-1:0] end_cur_nxt;
+  logic        [       OFF_W-1:0] remain_r;
+  logic        [       OFF_W-1:0] remain_nxt;
+  logic                           end_open;
+  logic                           end_close;
   logic        [       OFF_W-1:0] skip_last_r;
   logic        [       OFF_W-1:0] skip_last_nxt;
   logic        [             7:0] tag_r;
@@ -238,7 +242,6 @@ module tbr_gsub_walker
   logic      [    OFF_W-1:0] child_end;
   logic      [    OFF_W-1:0] child_last;
   logic      [    OFF_W-1:0] off_next;
-  logic      [    OFF_W-1:0] room;
   logic                      hdr_over;
   logic                      int_tag;
   int_kind_e                 int_tag_kind;
@@ -263,10 +266,11 @@ module tbr_gsub_walker
   assign child_last = {2'b00, off_r} + {1'b0, hdr_len};
   assign child_end = off_next + {1'b0, hdr_len};
 
-  // The room left in the parent comes from registers alone, so the length
-  // octet meets a compare and no adder on its way to the state decode.
-  assign room = end_cur - off_next;
-  assign hdr_over = (level_r != 2'd0) && (at_end || ({1'b0, hdr_len} > room));
+  // The bytes left in the parent from this one on are kept in a register, so
+  // the length octet meets a compare and no adder on its way to the state
+  // decode. With at_end clear at least one is left, and the child fits when
+  // its length is less than that.
+  assign hdr_over = (level_r != 2'd0) && (at_end || ({1'b0, hdr_len} >= remain_r));
 
   assign int_tag = (tag_r == TAG_TAL) || (tag_r == TAG_STNUM) || (tag_r == TAG_SQNUM);
   assign int_tag_kind = (tag_r == TAG_TAL) ? INT_TAL : (tag_r == TAG_STNUM) ? INT_ST : INT_SQ;
@@ -339,6 +343,8 @@ module tbr_gsub_walker
     pop_word        = 1'b0;
     frame_end       = 1'b0;
     new_walk        = 1'b0;
+    end_open        = 1'b0;
+    end_close       = 1'b0;
 
     if (state_r == W_IDLE) begin
       // frame start clears the walk
@@ -426,6 +432,7 @@ module tbr_gsub_walker
                   state_nxt = W_REST;
                 end else begin
                   level_nxt = 2'd2;
+                  end_close = 1'b1;
                 end
               end
             end else if (level_r == 2'd2) begin
@@ -435,6 +442,7 @@ module tbr_gsub_walker
               end else begin
                 level_nxt     = 2'd1;
                 seen_data_nxt = 1'b1;
+                end_close     = 1'b1;
               end
             end else begin
               if (!(seen_tal_r && seen_st_r && seen_sq_r) || member_live) begin
@@ -501,6 +509,7 @@ module tbr_gsub_walker
                     pdu_ok_nxt = 1'b1;
                     level_nxt  = 2'd1;
                     state_nxt  = W_TAG;
+                    end_open   = 1'b1;
                   end
                   2'd1: begin
                     if (int_tag) begin
@@ -519,6 +528,7 @@ module tbr_gsub_walker
                       level_nxt = 2'd2;
                       idx2_nxt  = '0;
                       state_nxt = W_TAG;
+                      end_open  = 1'b1;
                     end
                   end
                   2'd2: begin
@@ -537,6 +547,7 @@ module tbr_gsub_walker
                         idx3_nxt  = '0;
                         level_nxt = 2'd3;
                         state_nxt = W_TAG;
+                        end_open  = 1'b1;
                       end else begin
                         bad_nxt   = 1'b1;
                         state_nxt = W_REST;
@@ -719,12 +730,27 @@ module tbr_gsub_walker
     end
   end
 
+  // Kept end and bytes left. A child takes its own end, a close returns to
+  // the end of the parent, and the decision picks among values formed before.
+  logic [OFF_W-1:0] end_parent;
+  logic [OFF_W-1:0] remain_parent;
+  logic [OFF_W-1:0] remain_step;
+
+  assign end_parent = (level_r == 2'd3) ? end2_r : end1_r;
+  assign remain_parent = end_parent - {2'b00, off_r};
+  assign remain_step = consume ? remain_r - OFF_W'(1) : remain_r;
+
   always_comb begin
-    case (level_nxt)
-      2'd1:    end_cur_nxt = end1_nxt;
-      2'd2:    end_cur_nxt = end2_nxt;
-      default: end_cur_nxt = end3_nxt;
-    endcase
+    if (end_open) begin
+      end_cur_nxt = child_end;
+      remain_nxt  = {1'b0, hdr_len};
+    end else if (end_close) begin
+      end_cur_nxt = end_parent;
+      remain_nxt  = remain_parent;
+    end else begin
+      end_cur_nxt = end_cur_r;
+      remain_nxt  = remain_step;
+    end
   end
 
   // values that only matter while their state or flag says so
@@ -734,6 +760,7 @@ module tbr_gsub_walker
     end2_r      <= end2_nxt;
     end3_r      <= end3_nxt;
     end_cur_r   <= end_cur_nxt;
+    remain_r    <= remain_nxt;
     skip_last_r <= skip_last_nxt;
     tag_r       <= tag_nxt;
     len_acc_r   <= len_acc_nxt;
@@ -805,6 +832,11 @@ module tbr_gsub_walker
   a_end_cur :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (level_r != 2'd0) |-> (end_cur_r == ((level_r == 2'd1) ? end1_r : (level_r == 2'd2) ? end2_r : end3_r)));
+
+  // the bytes left run from this offset to the kept end
+  a_remain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (level_r != 2'd0) |-> (remain_r == end_cur_r - {2'b00, off_r}));
 
   // the walk never runs past the element it is in
   a_inside_parent :
