@@ -161,17 +161,38 @@ module tbr_gsub_regs
     end
   end
 
-  // Counters saturate at 2^32 - 1. The sum of every possible step is formed
-  // from the count alone and the step only picks one, because a step at the
-  // head of the carry chain missed the core clock in the whole top.
-  logic [CNT_N-1:0][PORT_N:0][31:0] count_sum;
+  // Counters saturate at 2^32 - 1. Each sum is formed in two halves from the
+  // count alone: the upper half and its increment are both ready when the
+  // carry of the lower half picks one, and the step only picks a sum. A carry
+  // chain through all 32 bits missed the core clock in the whole top.
+  localparam int unsigned HALF_W = 16;
+
+  logic [CNT_N-1:0][PORT_N:1][31:0] count_sum;
+  logic [CNT_N-1:0][    31:0]       count_next;
 
   always_comb begin
     for (int idx = 0; idx < CNT_N; idx++) begin
-      for (int step = 0; step <= PORT_N; step++) begin
-        logic [32:0] sum;
-        sum = {1'b0, count_r[idx]} + 33'(step);
-        count_sum[idx][step] = sum[32] ? '1 : sum[31:0];
+      logic [HALF_W-1:0] upper;
+      logic [HALF_W-1:0] upper_inc;
+      logic              upper_full;
+      upper      = count_r[idx][31:HALF_W];
+      upper_inc  = upper + 1'b1;
+      upper_full = &upper;
+      for (int step = 1; step <= PORT_N; step++) begin
+        logic [HALF_W:0] lower;
+        lower = {1'b0, count_r[idx][HALF_W-1:0]} + (HALF_W + 1)'(step);
+        count_sum[idx][step] = (lower[HALF_W] && upper_full) ? '1
+                             : {lower[HALF_W] ? upper_inc : upper, lower[HALF_W-1:0]};
+      end
+    end
+  end
+
+  // the step of a counter is at most PORT_N
+  always_comb begin
+    for (int idx = 0; idx < CNT_N; idx++) begin
+      count_next[idx] = count_r[idx];
+      for (int step = 1; step <= PORT_N; step++) begin
+        if (count_step[idx] == STEP_W'(step)) count_next[idx] = count_sum[idx][step];
       end
     end
   end
@@ -182,7 +203,7 @@ module tbr_gsub_regs
     end else begin
       for (int idx = 0; idx < CNT_N; idx++) begin
         if (count_clear[idx]) count_r[idx] <= 32'(count_step[idx]);
-        else count_r[idx] <= count_sum[idx][count_step[idx]];
+        else count_r[idx] <= count_next[idx];
       end
     end
   end
@@ -491,6 +512,10 @@ module tbr_gsub_regs
   ) != R_IDLE) |-> $stable(
       i_cfg
   ));
+
+  a_step_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_step[CNT_START_LOST] <= STEP_W'(PORT_N));
 
   a_busy_commit_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> o_busy_sub == cmd_sub_r);
