@@ -118,6 +118,7 @@ module tbr_gsub_regs
   logic                                         load_data_r;
   logic     [MWORD_IDX_W-1:0]                   load_word_r;
   logic                                         load_done;
+  logic                                         busy_r;
 
   always_comb begin
     for (int port = 0; port < PORT_N; port++) begin
@@ -133,7 +134,7 @@ module tbr_gsub_regs
   assign o_mem_rd_addr = {cmd_sub_r, load_issue_r[MWORD_IDX_W-1:0]};
   assign load_done     = load_issue_r[MWORD_IDX_W] && !load_data_r;
 
-  assign o_busy        = (state_r == R_COMMIT) || (state_r == R_CFGOP);
+  assign o_busy        = busy_r;
   assign o_busy_sub    = cmd_sub_r;
   assign o_config_req  = (state_r == R_CFGOP);
   assign o_config_sub  = cmd_sub_r;
@@ -317,6 +318,19 @@ module tbr_gsub_regs
 
   logic [31:0] rdata_r;
   logic        err_r;
+
+  // The busy flag of a commit has a register of its own, because a decode of
+  // state_r reaches both walkers and both pending frames.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else if (req_new && is_write && !simple_err && !in_status && addr == REG_SUB_COMMAND
+                 && wdata[9:8] == CMD_COMMIT) begin
+      busy_r <= 1'b1;
+    end else if (state_r == R_CFGOP && i_config_gnt) begin
+      busy_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -516,6 +530,10 @@ module tbr_gsub_regs
   a_step_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count_step[CNT_START_LOST] <= STEP_W'(PORT_N));
+
+  a_busy_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r == (state_r == R_COMMIT || state_r == R_CFGOP));
 
   a_busy_commit_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> o_busy_sub == cmd_sub_r);
