@@ -91,20 +91,42 @@ module tbr_gsub_pend
   // ===========================================================================
 
   logic     [   TAL_W-1:0] tal_clamped;
+  logic                    tal_over;
+  logic                    tal_zero;
+  logic     [TAL_US_W-1:0] tal_part;
   logic     [   TAL_W-1:0] tal_ms_r;
   logic     [TAL_US_W-1:0] tal_part_r;
   logic     [TAL_US_W-1:0] tal_us_r;
 
+  localparam logic [TAL_W-1:0] TAL_MAX = '1;
+  localparam logic [TAL_US_W-1:0] TAL_PART_MAX = {TAL_MAX, 10'b0} - {7'b0, TAL_MAX, 3'b0};
+  localparam logic [TAL_US_W-1:0] TAL_PART_MIN = TAL_US_W'(1024 - 8);
+
+  assign tal_over = (i_result.tal_ms[31:TAL_W] != '0);
+  assign tal_zero = (i_result.tal_ms == '0);
+
   always_comb begin
-    if (i_result.tal_ms[31:TAL_W] != '0) tal_clamped = '1;
-    else if (i_result.tal_ms == '0) tal_clamped = TAL_W'(1);
+    if (tal_over) tal_clamped = TAL_MAX;
+    else if (tal_zero) tal_clamped = TAL_W'(1);
     else tal_clamped = i_result.tal_ms[TAL_W-1:0];
+  end
+
+  // The first product is formed from the value as received and the clamp only
+  // picks a constant in its place, so the compares do not feed the subtractor.
+  always_comb begin
+    if (tal_over) begin
+      tal_part = TAL_PART_MAX;
+    end else if (tal_zero) begin
+      tal_part = TAL_PART_MIN;
+    end else begin
+      tal_part = {i_result.tal_ms[TAL_W-1:0], 10'b0} - {7'b0, i_result.tal_ms[TAL_W-1:0], 3'b0};
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_result.valid) begin
       tal_ms_r   <= tal_clamped;
-      tal_part_r <= {tal_clamped, 10'b0} - {7'b0, tal_clamped, 3'b0};
+      tal_part_r <= tal_part;
       st_m1_r    <= i_result.stnum - 32'd1;
       sq_m1_r    <= i_result.sqnum - 32'd1;
       sub_r      <= i_result.sub;
