@@ -41,6 +41,7 @@ module tbr_gsub_members
   logic [            1:0] slot_ok;
   logic                   fetch_slot;
   logic                   fetch_any;
+  logic                   cur_ok;
 
   // ===========================================================================
   // Words wanted: the current one and the next, each in its parity slot
@@ -57,6 +58,9 @@ module tbr_gsub_members
     end
   end
 
+  // the current word sits in its own parity slot, so no increment is needed
+  assign cur_ok = mw_valid_r[cur_word[0]] && (mw_word_r[cur_word[0]] == cur_word[MWORD_IDX_W-1:0]);
+
   always_comb begin
     fetch_slot = cur_word[0];
     fetch_any  = 1'b0;
@@ -72,7 +76,7 @@ module tbr_gsub_members
   assign o_mem_req  = i_active && !fetch_busy_r && fetch_any;
   assign o_mem_addr = {i_sub, want_word[fetch_slot][MWORD_IDX_W-1:0]};
   assign o_member   = member_pos_t'(mw_r[cur_word[0]][MEMBER_POS_W*i_index[1:0]+:MEMBER_POS_W]);
-  assign o_ready    = slot_ok[cur_word[0]];
+  assign o_ready    = cur_ok;
 
   // ===========================================================================
   // Fetch
@@ -110,6 +114,9 @@ module tbr_gsub_members
   // a fetch never lands on a window that a new walk has just cleared
   a_fetch_not_on_new_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_walk |-> !fetch_busy_r);
+
+  a_ready_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == slot_ok[cur_word[0]]);
 
   a_one_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_busy_r |-> !o_mem_req);
