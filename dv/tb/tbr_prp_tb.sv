@@ -231,6 +231,7 @@ module tbr_prp_tb;
   `include "tbr_prp_tb_sub_tests.svh"
   `include "tbr_prp_tb_rx2_tests.svh"
   `include "tbr_prp_tb_sub2_tests.svh"
+  `include "tbr_prp_tb_sub3_tests.svh"
   `include "tbr_prp_tb_mix_tests.svh"
   `include "tbr_prp_tb_cov_tests.svh"
   `include "tbr_prp_tb_gate_tests.svh"
@@ -283,6 +284,9 @@ module tbr_prp_tb;
       "sub_core_reset":   test_sub_core_reset();
       "sub_start_lost":   test_sub_start_lost();
       "sub_nested_header": test_sub_nested_header();
+      "sub_evq_burst":    test_sub_evq_burst();
+      "sub_element_ends": test_sub_element_ends();
+      "sub_counter_clear": test_sub_counter_clear();
       "mix_random":       test_mix_random();
       "cov_axil_errors":  test_cov_axil_errors();
       "cov_pub_readback": test_cov_pub_readback();

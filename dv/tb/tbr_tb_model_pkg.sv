@@ -324,8 +324,12 @@ package tbr_tb_model_pkg;
     realtime   abort_to;
     int        aborted;
 
+    // a test that keeps its own account of the queue lifts the depth
+    int        depth;
+
     function new(time_model clock);
       this.clock = clock;
+      depth      = EVENT_DEPTH;
       reset();
     endfunction
 
@@ -542,7 +546,7 @@ package tbr_tb_model_pkg;
       item.stamp_lo_ns = stamp_ns;
       item.stamp_hi_ns = (stamp_hi_ns > stamp_ns) ? stamp_hi_ns : stamp_ns;
       item.offset_ns   = clock.offset_at(when, item.offset_alt_ns);
-      if (events.size() >= EVENT_DEPTH) begin
+      if (events.size() >= depth) begin
         overflow = 1;
         dropped++;
         return;
