@@ -115,8 +115,12 @@ if {[info exists ::env(SYNTH_BLACKBOX)]} {
 # Paths between registers are built 5% longer than the libraries say, as
 # margin for what placement and the clock tree lose. Signals read by four or
 # more register or macro data pins get their buffer trees in the netlist, so
-# that report_checks does not time them as one unbuffered net.
-set_layout_estimate -figures {derate 0.05 pin_trees 4}
+# that report_checks does not time them as one unbuffered net. The build aims
+# at 96% of each period: gatesyn spends all time that its layout estimate
+# leaves on area, and that estimate came out up to 45 ps kinder than the
+# ideal-clock timing that make synth judges, on carry chains and wide selects
+# of the whole tops. The clocks of the constraints stay as they are.
+set_layout_estimate -figures {derate 0.05 pin_trees 4 aim 0.96}
 
 set_design_rules -same_polarity
 set_thread_count $threads
