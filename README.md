@@ -178,51 +178,57 @@ figures in `pnr/summary.rst` (`make pnr-summary`). Both use the ASAP7
 libraries at 1,739 ps core (575 MHz) and 8,000 ps GMII (125 MHz). A run
 passes only with no negative endpoint at the stated clocks.
 
-All figures below come from runs of the committed RTL at f0aed8a (the
-synthesis records of the unit and node runs name 80f4898, which changes no
-file under `rtl/`). Each synthesis target builds from four seeds and keeps the
-best build by the layout estimate (`SYNTH_TRIES`, `tools/README.rst`).
+All figures below come from runs at 0dc43a7. Synthesis aims at 96 % of each
+period (`tools/synth.tcl`), because its own layout estimate proved up to 45 ps
+kinder than the ideal-clock timing that decides a run; each synthesis target
+builds from four seeds and keeps the best build by that estimate
+(`SYNTH_TRIES`, `tools/README.rst`).
 
-`make synth` of the whole top fails: worst slack -44.0 ps at the slow corner
-on 91 endpoints, 76 of them in the change-event queue's staging register of
-`tbr_gsub` (from the supervision pipeline's commit stage), 13 at the walker's
-kept element end and 2 in the supervision counters, with 474,883 cells,
-137,799 µm², 8 fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64
-macros. Every other unit passes alone (`make synth-<unit>`, worst slack from
-83.5 ps in `tbr_dd` to 244.8 ps in `tbr_classify`), and `make synth-gsub`
-fails by 31.7 ps on the walker's kept element end (18 endpoints). Known
-issues gives the paths cut in the RTL while the repairs were signed off.
+`make synth` synthesizes both blocks whole and passes: `make synth-prp`
+meets the core clock with 46.0 ps to spare (477,753 cells, 138,169 µm², 8
+fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64 macros) and
+`make synth-hsr` with 56.5 ps (135,583 cells, 94,169 µm²). Every unit passes
+alone (`make synth-<unit>`) except `tbr_regs`, which misses by 47.1 ps at
+this aim (Known issues).
 
-The whole top is laid out unit by unit. The table gives each layout's size,
-standard cells and area, its worst setup and hold slack at the slow (WC) and
-fast (BC) corners, and the router's DRC count (`make pnr-<unit>`).
+The whole top is laid out unit by unit, and `make pnr` lays out all fourteen
+units of both blocks (the shared clock and receive units once). The table
+gives each layout's size, standard cells and area, its worst setup and hold
+slack at the slow (WC) and fast (BC) corners, and the router's DRC count
+(`make pnr-<unit>`, all of sources 0dc43a7, in one `make pnr` run).
 
-| Unit | Size | Cells | Area µm² | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `tbr_clk` | full | 4,294 | 620 | 236.5 / 771.9 | 57.9 / 18.4 | 0 | pass |
-| `tbr_gmii_rx` | full | 9,489 | 1,344 | 522.3 / 1,062.6 | 62.2 / 16.2 | 0 | pass |
-| `tbr_regs` | full | 24,375 | 16,714 | 182.4 / 739.2 | 69.0 / 19.5 | 0 | pass |
-| `tbr_classify` | full | 205,831 | 29,464 | 208.8 / 756.5 | 58.1 / 24.8 | 0 | pass |
-| `tbr_dd` | 4 nodes, 8-frame window | 13,025 | 1,809 | 219.7 / 741.0 | 50.7 / 14.9 | 0 | pass |
-| `tbr_tx` | 4 descriptors per queue | 55,084 | 25,653 | 171.4 / 279.0 | 20.1 / 3.5 | 0 | pass |
-| `tbr_gpub` | 16 publications | not read | not read | not timed | not timed | 489 | fail |
-| `tbr_gsub` | full | not read | not read | not timed | not timed | 1,878 | fail |
+| Unit | Size | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
+| --- | --- | --- | --- | --- | --- |
+| `tbr_clk` | full | 257.0 / 890.9 | 58.3 / 18.7 | 0 | pass |
+| `tbr_gmii_rx` | full | 554.9 / 979.9 | 57.2 / 10.5 | 0 | pass |
+| `tbr_regs` | full | 98.8 / 697.9 | 63.8 / 10.1 | 0 | pass |
+| `tbr_dd` | 4 nodes, 8-frame window | 220.1 / 745.2 | 43.6 / 14.6 | 0 | pass |
+| `tbr_gpub` | 16 publications | 245.8 / 782.1 | 45.7 / 13.3 | 0 | pass |
+| `tbr_tx` | 4 descriptors per queue | 159.7 / 267.2 | 44.4 / 13.0 | 0 | pass |
+| `tbr_gsub` | full | 153.6 / 743.6 | 46.8 / 17.5 | 0 | pass |
+| `tbr_classify` | full | 113.3 / 736.3 | 55.7 / 24.0 | 0 | pass |
+| `tbr_hsr_parse` | full | 178.2 / 723.4 | 39.8 / 11.6 | 0 | pass |
+| `tbr_hsr_dd` | 4 nodes, 8-frame window | 160.1 / 717.4 | 47.7 / 17.0 | 0 | pass |
+| `tbr_hsr_fwd` | full | 322.9 / 519.0 | 83.8 / 12.3 | 0 | pass |
+| `tbr_hsr_tx` | full | 301.5 / 341.4 | 25.7 / 4.6 | 0 | pass |
+| `tbr_hsr_host` | full | 47.5 / 423.5 | 56.3 / 25.5 | 0 | pass |
+| `tbr_hsr_regs` | full | 210.0 / 576.3 | 63.6 / 15.5 | 0 | pass |
 
-Every layout above is of f0aed8a. The equivalence checker proves the
-synthesized netlists of the six units whose RTL changed in the repairs
-(`tbr_clk`, `tbr_gmii_rx`, `tbr_dd`, `tbr_gsub`, `tbr_gpub`, `tbr_tx`) and
-the routed netlists of the four of them that pass layout equal to their RTL
-(`make equiv-<unit>`, with `NETLIST=…` for a routed one, exit 0 for each).
-`tbr_regs` and `tbr_classify`, whose RTL did not change, were proved at
-earlier commits (synthesized and routed netlists of those runs); their new
-layouts were not proved. The synthesized top passes `gate_smoke` in
-the simulator (`make gate-sim`: a trip reaches both LANs in 152.3 ns as a
-GOOSE frame with PRP trailer, and a PRP pair reaches the host once, 373
-checks). Started from unknown values with every reset held one or sixteen
-cycles of its own clock, it leaves reset with every control output known
-(`make gate-xreset`), also with the GMII clocks starting 200 ns late and
-with the core leaving reset before any GMII clock has ticked
-(`GATE_XRESET_ARGS=+free_order`).
+Cells, area and utilization of each layout are in `pnr/summary.rst`. Units
+past 40,000 cells with a size switch (`tbr_dd`, `tbr_hsr_dd`, `tbr_tx`,
+`tbr_gpub`) are laid out at the reduced sizes of `pnr/sizes.mk`. The register
+file macros are entered by their pins only: `pnr/macro_pin_strips.tcl` blocks
+vias in the open strip beside their pins, where the router had left 489 and
+1,878 DRC violations in `tbr_gpub` and `tbr_gsub`.
+
+Equivalence and the gate-level runs were not run again at 0dc43a7. At
+f0aed8a, the equivalence checker proved the synthesized netlists of
+`tbr_clk`, `tbr_gmii_rx`, `tbr_dd`, `tbr_gsub`, `tbr_gpub` and `tbr_tx` and
+the routed netlists of those that passed layout then equal to their RTL
+(`make equiv-<unit>`, with `NETLIST=…` for a routed one), and the synthesized
+top passed `gate_smoke` (`make gate-sim`) and left reset with every control
+output known (`make gate-xreset`). The RTL of `tbr_clk` and `tbr_gsub` and the
+synthesis aim have changed since.
 
 ## HSR ring node
 
@@ -327,11 +333,12 @@ the table under Measured results above:
 | `make formal` | `hsr_fwd_order` (k-induction 2), `hsr_host_tx_once` (k-induction 1), `hsr_tx_choice` (k-induction 2) and their reach covers (20, 24 and 16 cycles) pass in the CI set; `doc/hsr/formal.rst` gives sizes and times |
 | `make coverage` | the node's units reach 98.7 to 100 % of lines and 98.4 to 100 % of branches (`hsr_regs` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
 | `make model` | the four Murphi models pass (`hsr_dd_msg` 43 s, `hsr_dd_pipe` 19 s in the run; `doc/hsr/dd_model.rst`) |
-| `make synth-hsr` | fails by 1.6 ps on the clock unit's nanoseconds loop at f0aed8a (Known issues); every unit passes alone |
+| `make synth-hsr` | passes with 56.5 ps to spare at 0dc43a7 (figures above); every node unit passes alone |
+| `make pnr` | each node unit passes layout at 0dc43a7 (table above) |
 
-Layout, equivalence of the node's netlists and the gate-level runs have not
-been run for the node; the proof of duplicate discard at 4 nodes and an
-8-frame window is not yet written.
+Equivalence of the node's netlists and the gate-level runs have not been run
+for the node; the proof of duplicate discard at 4 nodes and an 8-frame window
+is not yet written.
 
 ## Known issues
 
@@ -345,8 +352,7 @@ twice or drop it outside the network and node bounds stated in
 
 | Area | Issue |
 | --- | --- |
-| layout | `make pnr-gpub` (16 publications) and `make pnr-gsub` (full size) end with router DRC violations, 489 and 1,878 at f0aed8a (best of two settings in an earlier release: 422 and 389, spacing, end-of-line and short faults on M4 at macro pin edges), so neither has routed timing and neither routed netlist was proved equal to its RTL. The other six units pass at both corners. `tbr_dd`, `tbr_tx` and `tbr_gpub` are laid out at reduced sizes (`pnr/sizes.mk`). The node's units are not laid out. |
-| synthesis | `make synth` of the whole top misses the core clock at f0aed8a by 44.0 ps on 91 endpoints in `tbr_gsub` (the change-event queue's staging register, the walker's kept element end, two counters), and `make synth-gsub` alone by 31.7 ps on the walker's kept element end. Every other unit passes alone. While the repairs were signed off, runs of the whole top moved between -88.3 and +9.4 ps as the text changed elsewhere, on paths that pass with margin in their own unit's run (high-fan-out nets left unbuffered, carry chains built as ripple). The paths that failed were cut in the RTL one after another (the publisher's TAL product, the ingress stamp's seconds, the transmit express queue's full flag, the clock unit's step offsets, the supervision counters, the timer wheel's lowest-bit clear, the walker's header room and its kept element end), and each cut moved the worst endpoint elsewhere; a look-ahead of the nanoseconds carries was tried and taken out again. The miss stands at its final figure, -44.0 ps. |
+| synthesis | Synthesis aims at 96 % of each period and keeps the best of four builds by its own layout estimate, which differs from the ideal-clock timing that decides a run by tens of ps on wide selects and carry chains. At this aim `make synth-regs` misses by 47.1 ps on 12 endpoints (input `i_rx_word` to a host ring's write pointer, through two unbuffered nets of fan-out 49) at 0dc43a7, where it met with 94.0 ps before; the same unit passed with 105 to 170 ps at aims of 94, 95 and 97 %, and the whole top meets. The aim was not tuned per target, and the layout of `tbr_regs` passes. `tbr_hsr_host` passes layout with the least setup margin, 47.5 ps at WC. |
 | reset | By reading, the write-side reset of each transmit FIFO is formed from the core reset and the lane's flush request and enters the transmit domain's synchronizer of the far reset as a combinational signal, which a clock-crossing check may flag; a glitch there only delays the handshake by a cycle. The ready and valid of a FIFO side are not gated by that side's own reset, so a word can still move at the first edge of a reset; the scoreboard of `async_fifo_*` allows for it. |
 | receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
 | supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. The walker's last cut-off arm of the outcome decode can no longer be reached, since no header is read past its parent's end. |
@@ -356,10 +362,9 @@ twice or drop it outside the network and node bounds stated in
 | registers | Time stamps are whole nanoseconds, so `ts_read` returns no fraction. There is no global enable or soft reset register. |
 | coverage | Functions in packages (`tbr_regs_pkg.sv`, `tbr_tx_pkg.sv`) get no line or branch points in Verilator, so their arms are not measured. A case arm that ends in `return` inside a function is not counted either, which is why the publisher's read-back functions assign a result and return once. |
 | HSR ring | A frame whose source MAC is no node of the ring and that arrives with a bad CRC (a bit error in its source address, or a frame of a source that has left the ring or stands behind a RedBox) is started by cut-through and stomped again at every node, and no node takes it as its own, so it goes round without end (`hsr_ring3_stomp_alien`, listed in `dv/known_issues.txt`; review record N2). Marking a bad frame at its end would bring back review finding H1; the fix needs a rule that recognizes a stomped frame on its next pass. |
-| HSR synthesis | `make synth-hsr` misses the core clock by 1.6 ps at f0aed8a on one endpoint of the `tbr_clk` nanoseconds loop (`frac_carry_r` to `ns_r[29]`); every HSR unit passes alone (48.2 to 240.3 ps). The same loop passes in the PRP unit run (100.7 ps) and was at -6.7 ps in the node's run of the previous release. |
 | HSR forwarding | A frame whose end arrives before its forwarding verdict (words less than three cycles apart, only while a receive FIFO empties a backlog) is dropped and counted. A frame forwarded and then flushed before it is sent still marks the other port's window. A flush cuts a started frame with no end word, and the transmit port closes it. The 500,000-frame line-rate burst of the plan is not simulated (`hsr_line_rate` runs 3,000 frames each way). |
 | HSR host receive | A frame whose start word arrives before the previous frame's host verdict (22 cycles after its end, only with gaps under the standard minimum) is dropped whole. |
 | HSR duplicate discard | The restart limits of `tbr_dd` hold for the host window: a copy more than a window behind a new stream that is not yet confirmed is delivered a second time (`hsr_dd_restart_m3`). QUIET and TRIAL_LIFE are fixed constants. The message model allows one fault per run; two cases that need two faults in one run (a host mark for an unstored copy decided as a second copy, and a main-window decision that leaves the trial open) were not reached (`doc/hsr/dd_model.rst`). |
 | HSR testbench | The node model checks the transmit choice through the specification's two waiting bounds, not the exact choice order, and the relative timing of a header and a frame end within about 25 byte times. It runs no aging sweep. Host frames of 14 or 15 bytes with 0x8100 at bytes 12 and 13 are not sent, because tshark takes the tagged frame as malformed. |
-| HSR checks | The duplicate-discard proof of the node (each source and sequence at most once per port and to the host, the first admitted copy forwarded, at 4 nodes and an 8-frame window), layout of the node's units, equivalence of their netlists and the node's gate-level runs are not done. `dv/mutants/equiv.py` cannot elaborate an HSR unit, so the proof of M54 ran through a copy that reads the node's file list. The coverage script reports the node's units in one block with the PRP units and has no cover points of the node yet. |
+| HSR checks | The duplicate-discard proof of the node (each source and sequence at most once per port and to the host, the first admitted copy forwarded, at 4 nodes and an 8-frame window), equivalence of the node's netlists and the node's gate-level runs are not done. `dv/mutants/equiv.py` cannot elaborate an HSR unit, so the proof of M54 ran through a copy that reads the node's file list. The coverage script reports the node's units in one block with the PRP units and has no cover points of the node yet. |
 | testbench | A reference model check of RCT numbers of host frames in the all-paths test compares the two LANs only. Which sweep visits which set after reset is not specified, so AGED_OUT and STASH_USED are compared only where no sweep can act. The transmit unit tests write their captures under `build/test/` whatever build folder is given, and `dv/mutants/run.py` runs only through make. `tx_frames_sfd` reads TX_FRAMES with the handshake on the second core edge after the SFD, while `doc/interface/tx.rst` promises the count from the first. The model of the PRP testbench decides duplicate discard in the order in which the two receive drivers report frame ends, so frames of both LANs ending on one edge need the care that `rx_dd_same_cycle` takes. In `hsr_reset_rx_a` and `hsr_reset_rx_b`, a frame that starts in the first receive cycle after the reset is still taken with one cycle to spare; were it ignored, the model would report the next frame as unexpected. The at-most-once assertions of `tbr_dd` are off in the cycle that picks the watched pair; the bound stream assertions of the top-level testbench cover that cycle. |
