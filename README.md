@@ -135,17 +135,17 @@ The last run decoded 16,951 frames of both blocks, 2,100 of them GOOSE with
 the PRP trailer, with no fault.
 
 The table gives the checks of `make ci` as run by `.ci/run` in a clean clone
-on 8 cores at 715fb40 (the RTL of f0aed8a), for both blocks, while synthesis
-and layout runs shared the machine.
+on 8 cores at 43ee465 (the RTL of 0dc43a7), for both blocks, with an empty
+HOME.
 
 | Check | Result |
 | --- | --- |
-| `make test` | 317 passed, 0 failed, 1 known-issue test (`hsr_ring3_stomp_alien`); tshark decoded 16,951 frames of 264 captures (2,100 GOOSE with PRP trailer, 12,608 with HSR tag) with no fault |
-| `make coverage` | all RTL units of both blocks, reported together: 99.5 % of lines and 99.1 % of branches; every unit at 97 % or above (lowest `tbr_gsub`, 98.8 % and 97.1 %; the HSR units 98.7 to 100 % and 98.4 to 100 %); 20 of 20 cover points hit; 6 points excluded with their reasons in `dv/coverage/exclusions.txt`; 22.3 min |
+| `make test` | 324 passed, 0 failed, 1 known-issue test (`hsr_ring3_stomp_alien`); tshark decoded 16,952 frames of 270 captures with no fault |
+| `make coverage` | all RTL units of both blocks, reported together: 99.5 % of lines and 99.2 % of branches; coverage PASSED; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
 | `make mutants` | 60 rows (30 per block): 55 killed, 3 proved equivalent by eqy (M20, M28, M54), 2 waived by reading (M08, M42) |
-| `make formal` | 24 proofs: the 22 of the CI set pass in 5.3 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
+| `make formal` | the 22 proofs of the CI set pass in 4.9 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
 | `make lint`, `make elab` | clean for both tops |
-| `.ci/run` | passed in 43.6 min |
+| `.ci/run` | passed in 46 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
 gives each with its depth and its process time in an earlier `.ci/run` of
