@@ -91,14 +91,12 @@ synth:
 synth-prp:
 	$(call synth_run,tbr_prp,$(call synth_folder,top),syn/tbr_prp.sdc,$(SYNTH_KEEP),$(RTL_F),make synth-prp)
 
-$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
-	$(call synth_run,tbr_$*,$(call synth_folder,$*),syn/tbr_unit.sdc,,rtl/common/tbr_common.f rtl/$*/tbr_$*.f,make synth-$*)
+# a unit alone; SYNTH_SOURCES_<unit> is empty for the PRP units
+$(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_HSR_UNITS)): synth-%:
+	$(call synth_run,tbr_$*,$(call synth_folder,$*),syn/tbr_unit.sdc,,rtl/common/tbr_common.f $(SYNTH_SOURCES_$*) rtl/$*/tbr_$*.f,make synth-$*)
 
 synth-hsr:
 	$(call synth_run,tbr_hsr,$(call synth_folder,hsr),syn/tbr_hsr.sdc,$(SYNTH_HSR_KEEP),$(HSR_F),make synth-hsr)
-
-$(addprefix synth-,$(SYNTH_HSR_UNITS)): synth-%:
-	$(call synth_run,tbr_$*,$(call synth_folder,$*),syn/tbr_unit.sdc,,rtl/common/tbr_common.f $(SYNTH_SOURCES_$*) rtl/$*/tbr_$*.f,make synth-$*)
 
 synth-summary:
 	python3 tools/synth_summary.py --write syn/summary.rst $(SYNTH_DIR)
