@@ -130,6 +130,15 @@ if {$keep_modules ne ""} {
 
 read_sdc $sdc_file
 
+# Limits of fan-out 16 and slew 100 ps on the whole design, the latter a third
+# of the libraries' own, so that a signal read by many gates gets its buffer
+# tree and drivers in the netlist instead of one small driver, which the
+# ideal-clock timing that judges a run counts at its full load and slew. Both
+# limits steer buffering and sizing and do not bound them: check_types.rpt
+# lists the nets left above each.
+set_max_fanout 16 [current_design]
+set_max_transition 100 [current_design]
+
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
