@@ -308,6 +308,21 @@ def module_table(top, top_module, target):
                  ["Module", "Cells", "Area", "Macros"], rows)
 
 
+# The section headed "Run record" closes the summary. It is written by hand
+# and kept as it stands when the tables are written again.
+RECORD_TITLE = "Run record"
+
+
+def run_record(summary):
+    path = Path(summary)
+    if not path.is_file():
+        return []
+    lines = path.read_text().splitlines()
+    if RECORD_TITLE not in lines:
+        return []
+    return lines[lines.index(RECORD_TITLE):]
+
+
 def write(summary, root):
     root = Path(root)
     runs = []
@@ -409,6 +424,7 @@ def write(summary, root):
     lines += table("The table gives the macros in each netlist and the memories built from"
                    " registers.", ["Target", "Macros", "Memories in registers"], rows)
 
+    lines += run_record(summary)
     Path(summary).write_text("\n".join(lines).rstrip() + "\n")
 
 
