@@ -241,6 +241,21 @@ def list_table(intro, header, rows):
     return lines
 
 
+# The section headed "Run record" closes the summary. It is written by hand
+# and kept as it stands when the tables are written again.
+RECORD_TITLE = "Run record"
+
+
+def run_record(out_path):
+    path = Path(out_path)
+    if not path.is_file():
+        return []
+    lines = path.read_text().splitlines()
+    if RECORD_TITLE not in lines:
+        return []
+    return lines[lines.index(RECORD_TITLE):]
+
+
 def write_summary(out_path, runs):
     lines = [
         "==============",
@@ -325,6 +340,7 @@ def write_summary(out_path, runs):
         lines += ["4. Misses", "=========", "", "The runs that fail miss the following checks.", ""]
         lines += [f"* ``{run['target']}``: {miss}" for run, miss in misses]
         lines.append("")
+    lines += run_record(out_path)
     Path(out_path).write_text("\n".join(lines).rstrip("\n") + "\n")
 
 
