@@ -81,6 +81,11 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# Timing repair keeps 50 ps of setup slack in hand, so that hold padding on
+# the inputs cannot spend the last of it before detailed routing adds its
+# parasitics.
+export SETUP_SLACK_MARGIN ?= 50
+
 # Reset ports get their delays once the reset trees are built.
 export PRE_CTS_TCL = $(PNR_HOME)/reset_delays.tcl
 
