@@ -308,8 +308,8 @@ def module_table(top, top_module, target):
                  ["Module", "Cells", "Area", "Macros"], rows)
 
 
-# The section headed "Run record" closes the summary. It is written by hand
-# and kept as it stands when the tables are written again.
+# The section headed "Run record" (title and "=" rule) closes the summary. It
+# is written by hand and kept as it stands when the tables are written again.
 RECORD_TITLE = "Run record"
 
 
@@ -317,10 +317,11 @@ def run_record(summary):
     path = Path(summary)
     if not path.is_file():
         return []
-    lines = path.read_text().splitlines()
-    if RECORD_TITLE not in lines:
-        return []
-    return lines[lines.index(RECORD_TITLE):]
+    lines = path.read_text(encoding="utf-8").splitlines()
+    for index in range(len(lines) - 1):
+        if lines[index] == RECORD_TITLE and lines[index + 1] == "=" * len(RECORD_TITLE):
+            return lines[index:]
+    return []
 
 
 def write(summary, root):
@@ -343,7 +344,8 @@ def write(summary, root):
              "at a core clock of 1,739 ps (575 MHz) and GMII clocks of 8,000 ps.",
              "Each run names the commit of its sources, marked where rtl/ had local",
              "changes at the start of the run.",
-             "Slack is in ps and area in square micrometres.", "",
+             "Slack is in ps and area in square micrometres. The closing Run record",
+             "is written by hand and kept as it stands.", "",
              "A run passes only when no endpoint has negative slack at the slow corner",
              "with the clocks at these periods, and no clock was relaxed by synthesis.",
              "The layout estimate is given for information and decides nothing. A run",
@@ -425,7 +427,7 @@ def write(summary, root):
                    " registers.", ["Target", "Macros", "Memories in registers"], rows)
 
     lines += run_record(summary)
-    Path(summary).write_text("\n".join(lines).rstrip() + "\n")
+    Path(summary).write_text("\n".join(lines).rstrip() + "\n", encoding="utf-8")
 
 
 def main():
