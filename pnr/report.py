@@ -241,8 +241,8 @@ def list_table(intro, header, rows):
     return lines
 
 
-# The section headed "Run record" closes the summary. It is written by hand
-# and kept as it stands when the tables are written again.
+# The section headed "Run record" (title and "=" rule) closes the summary. It
+# is written by hand and kept as it stands when the tables are written again.
 RECORD_TITLE = "Run record"
 
 
@@ -250,10 +250,11 @@ def run_record(out_path):
     path = Path(out_path)
     if not path.is_file():
         return []
-    lines = path.read_text().splitlines()
-    if RECORD_TITLE not in lines:
-        return []
-    return lines[lines.index(RECORD_TITLE):]
+    lines = path.read_text(encoding="utf-8").splitlines()
+    for index in range(len(lines) - 1):
+        if lines[index] == RECORD_TITLE and lines[index + 1] == "=" * len(RECORD_TITLE):
+            return lines[index:]
+    return []
 
 
 def write_summary(out_path, runs):
@@ -267,6 +268,7 @@ def write_summary(out_path, runs):
         "then placed and routed in the ASAP7 flow with ``pnr/config.mk`` and",
         "``syn/tbr_unit.sdc``, at a core clock of 1,739 ps (575 MHz) and GMII",
         "clocks of 8,000 ps (125 MHz). The tools are described in ``tools/``.",
+        "The closing Run record is written by hand and kept as it stands.",
         "Slack is in ps, area in square micrometres and run time in seconds.",
         "",
         "A run passes only when every net is routed, the router leaves no DRC",
@@ -341,7 +343,7 @@ def write_summary(out_path, runs):
         lines += [f"* ``{run['target']}``: {miss}" for run, miss in misses]
         lines.append("")
     lines += run_record(out_path)
-    Path(out_path).write_text("\n".join(lines).rstrip("\n") + "\n")
+    Path(out_path).write_text("\n".join(lines).rstrip("\n") + "\n", encoding="utf-8")
 
 
 # =============================================================================
