@@ -131,11 +131,11 @@ ports to 85 to 91 % with both AXI4-Stream ports under backpressure.
 Every frame that the top-level tests transmit is written to a pcap and
 decoded by tshark's GOOSE, PRP and HSR dissectors in `make test`, which
 fails on a malformed packet or an expert item of warning severity or above.
-The last run decoded 16,951 frames of both blocks, 2,100 of them GOOSE with
+The last run decoded 16,952 frames of both blocks, 2,100 of them GOOSE with
 the PRP trailer, with no fault.
 
 The table gives the checks of `make ci` as run by `.ci/run` in a clean clone
-on 8 cores at 43ee465 (the RTL of 0dc43a7), for both blocks, with an empty
+on 8 cores at 171779e (the RTL of 8208ee5), for both blocks, with an empty
 HOME.
 
 | Check | Result |
@@ -145,7 +145,7 @@ HOME.
 | `make mutants` | 60 rows (30 per block): 55 killed, 3 proved equivalent by eqy (M20, M28, M54), 2 waived by reading (M08, M42) |
 | `make formal` | the 22 proofs of the CI set pass in 4.9 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
 | `make lint`, `make elab` | clean for both tops |
-| `.ci/run` | passed in 46 min |
+| `.ci/run` | passed in 47 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
 gives each with its depth and its process time in an earlier `.ci/run` of
@@ -178,57 +178,63 @@ figures in `pnr/summary.rst` (`make pnr-summary`). Both use the ASAP7
 libraries at 1,739 ps core (575 MHz) and 8,000 ps GMII (125 MHz). A run
 passes only with no negative endpoint at the stated clocks.
 
-All figures below come from runs at 0dc43a7. Synthesis aims at 96 % of each
-period (`tools/synth.tcl`), because its own layout estimate proved up to 45 ps
-kinder than the ideal-clock timing that decides a run; each synthesis target
-builds from four seeds and keeps the best build by that estimate
-(`SYNTH_TRIES`, `tools/README.rst`).
+All figures below come from runs of the RTL of 8208ee5 (unchanged since)
+with the synthesis script and layout settings of 0bc9e43. Synthesis aims at
+96 % of each period, because its own layout estimate proved up to 45 ps
+kinder than the ideal-clock timing that decides a run, and limits fan-out to
+16 and slew to 100 ps on the whole design, so that wide nets get their buffer
+trees in the netlist (`tools/synth.tcl`). Each synthesis target builds from
+four seeds and keeps the best build by that estimate (`SYNTH_TRIES`,
+`tools/README.rst`).
 
 `make synth` synthesizes both blocks whole and passes: `make synth-prp`
-meets the core clock with 46.0 ps to spare (477,753 cells, 138,169 µm², 8
+meets the core clock with 67.0 ps to spare (518,289 cells, 141,217 µm², 8
 fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64 macros) and
-`make synth-hsr` with 56.5 ps (135,583 cells, 94,169 µm²). Every unit passes
-alone (`make synth-<unit>`) except `tbr_regs`, which misses by 47.1 ps at
-this aim (Known issues).
+`make synth-hsr` with 47.3 ps (145,721 cells, 94,935 µm²). Every unit passes
+alone (`make synth-<unit>`), with 51.1 ps (`tbr_hsr_dd`) to 285.2 ps
+(`tbr_hsr_fwd`) to spare.
 
 The whole top is laid out unit by unit, and `make pnr` lays out all fourteen
 units of both blocks (the shared clock and receive units once). The table
 gives each layout's size, standard cells and area, its worst setup and hold
 slack at the slow (WC) and fast (BC) corners, and the router's DRC count
-(`make pnr-<unit>`, all of sources 0dc43a7, in one `make pnr` run).
+(`make pnr-<unit>`, in one `make pnr` run).
 
 | Unit | Size | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
 | --- | --- | --- | --- | --- | --- |
-| `tbr_clk` | full | 257.0 / 890.9 | 58.3 / 18.7 | 0 | pass |
-| `tbr_gmii_rx` | full | 554.9 / 979.9 | 57.2 / 10.5 | 0 | pass |
-| `tbr_regs` | full | 98.8 / 697.9 | 63.8 / 10.1 | 0 | pass |
-| `tbr_dd` | 4 nodes, 8-frame window | 220.1 / 745.2 | 43.6 / 14.6 | 0 | pass |
-| `tbr_gpub` | 16 publications | 245.8 / 782.1 | 45.7 / 13.3 | 0 | pass |
-| `tbr_tx` | 4 descriptors per queue | 159.7 / 267.2 | 44.4 / 13.0 | 0 | pass |
-| `tbr_gsub` | full | 153.6 / 743.6 | 46.8 / 17.5 | 0 | pass |
-| `tbr_classify` | full | 113.3 / 736.3 | 55.7 / 24.0 | 0 | pass |
-| `tbr_hsr_parse` | full | 178.2 / 723.4 | 39.8 / 11.6 | 0 | pass |
-| `tbr_hsr_dd` | 4 nodes, 8-frame window | 160.1 / 717.4 | 47.7 / 17.0 | 0 | pass |
-| `tbr_hsr_fwd` | full | 322.9 / 519.0 | 83.8 / 12.3 | 0 | pass |
-| `tbr_hsr_tx` | full | 301.5 / 341.4 | 25.7 / 4.6 | 0 | pass |
-| `tbr_hsr_host` | full | 47.5 / 423.5 | 56.3 / 25.5 | 0 | pass |
-| `tbr_hsr_regs` | full | 210.0 / 576.3 | 63.6 / 15.5 | 0 | pass |
+| `tbr_clk` | full | 263.4 / 961.5 | 54.4 / 20.2 | 0 | pass |
+| `tbr_gmii_rx` | full | 446.8 / 1025.8 | 59.2 / 16.8 | 0 | pass |
+| `tbr_regs` | full | 285.6 / 782.5 | 63.2 / 17.9 | 0 | pass |
+| `tbr_dd` | 4 nodes, 8-frame window | 209.8 / 737.3 | 45.1 / 16.1 | 0 | pass |
+| `tbr_gpub` | 16 publications | 180.3 / 744.5 | 42.6 / 14.2 | 0 | pass |
+| `tbr_tx` | 4 descriptors per queue | 112.0 / 252.8 | 33.5 / 7.0 | 0 | pass |
+| `tbr_gsub` | full | 217.6 / 760.4 | 45.7 / 15.5 | 0 | pass |
+| `tbr_classify` | full | 139.0 / 733.6 | 53.7 / 17.6 | 0 | pass |
+| `tbr_hsr_parse` | full | 161.7 / 716.2 | 41.1 / 11.1 | 0 | pass |
+| `tbr_hsr_dd` | 4 nodes, 8-frame window | 92.8 / 682.0 | 50.4 / 12.8 | 0 | pass |
+| `tbr_hsr_fwd` | full | 273.7 / 491.6 | 88.3 / 17.2 | 0 | pass |
+| `tbr_hsr_tx` | full | 239.6 / 315.7 | 32.0 / 7.5 | 0 | pass |
+| `tbr_hsr_host` | full | 39.6 / 442.9 | 64.0 / 22.1 | 0 | pass |
+| `tbr_hsr_regs` | full | 243.6 / 575.2 | 62.1 / 14.0 | 0 | pass |
 
 Cells, area and utilization of each layout are in `pnr/summary.rst`. Units
 past 40,000 cells with a size switch (`tbr_dd`, `tbr_hsr_dd`, `tbr_tx`,
 `tbr_gpub`) are laid out at the reduced sizes of `pnr/sizes.mk`. The register
 file macros are entered by their pins only: `pnr/macro_pin_strips.tcl` blocks
-vias in the open strip beside their pins, where the router had left 489 and
-1,878 DRC violations in `tbr_gpub` and `tbr_gsub`.
+vias in the open strip beside their pins. Timing repair keeps 50 ps of setup
+slack in hand (`SETUP_SLACK_MARGIN` in `pnr/config.mk`), so that hold padding
+on the inputs leaves room for what detailed routing adds.
 
-Equivalence and the gate-level runs were not run again at 0dc43a7. At
-f0aed8a, the equivalence checker proved the synthesized netlists of
-`tbr_clk`, `tbr_gmii_rx`, `tbr_dd`, `tbr_gsub`, `tbr_gpub` and `tbr_tx` and
-the routed netlists of those that passed layout then equal to their RTL
-(`make equiv-<unit>`, with `NETLIST=…` for a routed one), and the synthesized
-top passed `gate_smoke` (`make gate-sim`) and left reset with every control
-output known (`make gate-xreset`). The RTL of `tbr_clk` and `tbr_gsub` and the
-synthesis aim have changed since.
+The equivalence checker proves the synthesized netlist of each of the eight
+PRP units and its routed netlist equal to the RTL (`make equiv-<unit>`, with
+`NETLIST=…` for a routed one, exit 0 for each, 3 to 90 s of proof as
+`make equiv-summary` lists them). The routed netlists of `tbr_dd`, `tbr_gpub` and `tbr_tx` are proved at their layout
+sizes. The synthesized PRP top passes `gate_smoke` in the simulator
+(`make gate-sim`: a trip reaches both LANs in 150.1 ns as a GOOSE frame with
+PRP trailer, and a PRP pair reaches the host once, 379 checks) and leaves
+reset with every control output known after 1 and 16 reset edges
+(`make gate-xreset`), also with the GMII clocks starting 200 ns after the
+core clock (`GATE_XRESET_ARGS=+gmii_start_ns=200`).
 
 ## HSR ring node
 
@@ -333,8 +339,8 @@ the table under Measured results above:
 | `make formal` | `hsr_fwd_order` (k-induction 2), `hsr_host_tx_once` (k-induction 1), `hsr_tx_choice` (k-induction 2) and their reach covers (20, 24 and 16 cycles) pass in the CI set; `doc/hsr/formal.rst` gives sizes and times |
 | `make coverage` | the node's units reach 98.7 to 100 % of lines and 98.4 to 100 % of branches (`hsr_regs` lowest in lines, `hsr_tx` in branches), reported with the PRP units as one block; the node's own cover points and a report per block are not yet in the script |
 | `make model` | the four Murphi models pass (`hsr_dd_msg` 43 s, `hsr_dd_pipe` 19 s in the run; `doc/hsr/dd_model.rst`) |
-| `make synth-hsr` | passes with 56.5 ps to spare at 0dc43a7 (figures above); every node unit passes alone |
-| `make pnr` | each node unit passes layout at 0dc43a7 (table above) |
+| `make synth-hsr` | passes with 47.3 ps to spare (figures above); every node unit passes alone |
+| `make pnr` | each node unit passes layout (table above) |
 
 Equivalence of the node's netlists and the gate-level runs have not been run
 for the node; the proof of duplicate discard at 4 nodes and an 8-frame window
@@ -352,7 +358,7 @@ twice or drop it outside the network and node bounds stated in
 
 | Area | Issue |
 | --- | --- |
-| synthesis | Synthesis aims at 96 % of each period and keeps the best of four builds by its own layout estimate, which differs from the ideal-clock timing that decides a run by tens of ps on wide selects and carry chains. At this aim `make synth-regs` misses by 47.1 ps on 12 endpoints (input `i_rx_word` to a host ring's write pointer, through two unbuffered nets of fan-out 49) at 0dc43a7, where it met with 94.0 ps before; the same unit passed with 105 to 170 ps at aims of 94, 95 and 97 %, and the whole top meets. The aim was not tuned per target, and the layout of `tbr_regs` passes. `tbr_hsr_host` passes layout with the least setup margin, 47.5 ps at WC. |
+| synthesis | Synthesis keeps the best of four builds by its own layout estimate, which differs from the ideal-clock timing that decides a run by tens of ps, so a change of text or setting can move a target's slack that much. The limits of fan-out 16 and slew 100 ps steer buffering and sizing and are not bounds: `make synth-prp` keeps 1,342 nets over the fan-out limit (the widest of 64 loads) and 14,387 over the slew limit (the worst at 273 ps), all inside the libraries' own limit, and layout repairs them. `make synth-hsr` meets the core clock with the least margin of the synthesis targets, 47.3 ps. In `tbr_dd` and `tbr_hsr_dd`, synthesis may share the two subtractions of the oldest live time and let `i_tick_ms` into their carry chain (seen in `make synth-dd` and in trial builds of `tbr_hsr_dd` with the slew limit alone), where the comment in `tbr_hsr_dd` says the tick only selects between results. That path meets the clock in every run above (160.6 ps in `make synth-dd`, outside the five worst paths of `make synth-hsr_dd`). `tbr_hsr_host` passes layout with the least setup margin, 39.6 ps at WC, on paths from its inputs that carry hold buffers (30 on the worst, from `i_rx_word`) against a clock tree of some 390 ps at WC. |
 | reset | By reading, the write-side reset of each transmit FIFO is formed from the core reset and the lane's flush request and enters the transmit domain's synchronizer of the far reset as a combinational signal, which a clock-crossing check may flag; a glitch there only delays the handshake by a cycle. The ready and valid of a FIFO side are not gated by that side's own reset, so a word can still move at the first edge of a reset; the scoreboard of `async_fifo_*` allows for it. |
 | receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
 | supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. The walker's last cut-off arm of the outcome decode can no longer be reached, since no header is read past its parent's end. |
