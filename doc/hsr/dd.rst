@@ -488,13 +488,9 @@ builds it from two 256 x 256 one-port SRAM macros (``fakeram7_256x256``,
 14 bits unused), so the table takes 16 macros of one kind and no register
 file. The stash (16 entries of 498 bits) is held in flops.
 
-Synthesis of the unit alone (``make synth-hsr_dd``) meets the 1,739 ps core
-clock with 80.0 ps of slack, on the path from ``i_tick_ms`` under the port
-budget of a unit, and with 6 ps by its estimate of the layout, on a path of
-the intake. In the synthesis of the whole node (``make synth-hsr``) the worst
-endpoint of the unit has 79.2 ps of slack (the register of the one-hot
-outcome), and the row register of the written entry has 113.4 ps. The unit
-has 57,199 cells, 15,104 of them registers, and 16 macros.
+The unit meets the 1,739 ps core clock in synthesis alone
+(``make synth-hsr_dd``) and within the node (``make synth-hsr``). Its slack,
+cells and area are given in ``syn/summary.rst``.
 
 Registers
 =========
