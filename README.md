@@ -87,7 +87,7 @@ Outside CI, `make formal-long` runs the long proofs, `make model` the Murphi
 models of duplicate discard, and `make synth` synthesizes and times the
 design in ASAP7. `make pnr` lays out each unit (`make pnr-<unit>` one of
 them) from `pnr/config.mk` and `syn/tbr_unit.sdc`, `make equiv` proves each
-unit's netlist equal to its RTL (`NETLIST=FILE` for a routed one),
+PRP unit's netlist equal to its RTL (`NETLIST=FILE` for a routed one),
 `make gate-sim` runs the test `gate_smoke` on the synthesized top, and
 `make gate-xreset` starts that netlist from unknown values and checks every
 control output after reset. The tools behind these targets and their
@@ -112,14 +112,14 @@ The targets are the requirements' figures. Each result below is printed by
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| trip input to first SFD on both LANs, idle LANs | 400 ns | 156.2 ns | `tx_trip_latency`, `tx_trip_latency_ri` |
-| trip to first SFD on LAN B while LAN A's transmit clock is stopped | 400 ns | 151.4 ns | `tx_outage` |
-| trip to SFD during a template rewrite | 400 ns | 373.4 ns | `tx_tpl_rewrite` |
-| copies 1 to 20 against copy 0's SFD plus t_min(2^k - 1), t_min 4 µs, t_max 256 µs, ±100 ppm | 16 ns | 6.64 ns | `tx_copy_timing` |
-| express copy's added delay under saturating host traffic | frame in flight plus gap | within the bound for all 126 copies, least margin 7.0 ns | `tx_express_load` |
-| ingress time stamp against the exact SFD time | ±4 ns | 1.340 ns | `rx_stamp`; every top-level test holds ±4 ns, with steps and rate changes in `rx_time_steps` (1.316 ns) |
-| egress time stamp against the exact SFD time | ±4 ns | 1.230 ns | `tx_stamp` |
-| last CRC byte to updated dataset bits | 150 ns | 49.0 ns | `sub_supervision` |
+| trip input to first SFD on both LANs, idle LANs | 400 ns | 156.0 ns | `tx_trip_latency`, `tx_trip_latency_ri` |
+| trip to first SFD on LAN B while LAN A's transmit clock is stopped | 400 ns | 147.3 ns | `tx_outage` |
+| trip to SFD during a template rewrite | 400 ns | 294.4 ns | `tx_tpl_rewrite` |
+| copies 1 to 20 against copy 0's SFD plus t_min(2^k - 1), t_min 4 µs, t_max 256 µs, ±100 ppm | 16 ns | 6.53 ns | `tx_copy_timing` |
+| express copy's added delay under saturating host traffic | frame in flight plus gap | within the bound for all 126 copies, least margin 10.1 ns | `tx_express_load` |
+| ingress time stamp against the exact SFD time | ±4 ns | 1.315 ns | `rx_stamp`; every top-level test holds ±4 ns, with steps and rate changes in `rx_time_steps` (1.341 ns) |
+| egress time stamp against the exact SFD time | ±4 ns | 1.301 ns | `tx_stamp` |
+| last CRC byte to updated dataset bits | 150 ns | 48.9 ns | `sub_supervision` |
 
 All 64 publications leave earliest due first with ties to the lower index,
 none lost and none early (`tx_full_size`), all 128 subscriptions are
@@ -135,7 +135,7 @@ The last run decoded 16,952 frames of both blocks, 2,100 of them GOOSE with
 the PRP trailer, with no fault.
 
 The table gives the checks of `make ci` as run by `.ci/run` in a clean clone
-on 8 cores at 171779e (the RTL of 8208ee5), for both blocks, with an empty
+on 8 cores at a63e73c (the RTL of 8208ee5), for both blocks, with an empty
 HOME.
 
 | Check | Result |
@@ -143,9 +143,9 @@ HOME.
 | `make test` | 324 passed, 0 failed, 1 known-issue test (`hsr_ring3_stomp_alien`); tshark decoded 16,952 frames of 270 captures with no fault |
 | `make coverage` | all RTL units of both blocks, reported together: 99.5 % of lines and 99.2 % of branches; coverage PASSED; 6 points excluded with their reasons in `dv/coverage/exclusions.txt` |
 | `make mutants` | 60 rows (30 per block): 55 killed, 3 proved equivalent by eqy (M20, M28, M54), 2 waived by reading (M08, M42) |
-| `make formal` | the 22 proofs of the CI set pass in 4.9 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
+| `make formal` | the 22 proofs of the CI set pass in 3.6 min on 8 jobs (the 6 of the HSR node among them); `make formal-long` runs the other 2 |
 | `make lint`, `make elab` | clean for both tops |
-| `.ci/run` | passed in 47 min |
+| `.ci/run` | passed in 36 min |
 
 The proofs are at 4 publications, 4 nodes and an 8-frame window. The table
 gives each with its depth and its process time in an earlier `.ci/run` of
@@ -194,10 +194,10 @@ fakeram7_2048x39, 6 fakeram_256x64 and 132 fakeregfile_128x64 macros) and
 alone (`make synth-<unit>`), with 51.1 ps (`tbr_hsr_dd`) to 285.2 ps
 (`tbr_hsr_fwd`) to spare.
 
-The whole top is laid out unit by unit, and `make pnr` lays out all fourteen
-units of both blocks (the shared clock and receive units once). The table
-gives each layout's size, standard cells and area, its worst setup and hold
-slack at the slow (WC) and fast (BC) corners, and the router's DRC count
+Each block is laid out unit by unit, and `make pnr` lays out all fourteen
+units of both blocks (the shared clock and receive units once). The glue of
+the two tops themselves (53 and 19 cells) is not laid out. The table gives
+each layout's size, its worst setup and hold slack at the slow (WC) and fast (BC) corners, and the router's DRC count
 (`make pnr-<unit>`, in one `make pnr` run).
 
 | Unit | Size | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
@@ -328,8 +328,9 @@ The 500,000-frame burst of the plan is not simulated. The random mixed test
 backpressure, and `hsr_ring3_closed` and `hsr_ring3_break` run three nodes in
 a ring.
 
-The checks of the node, as run by the named targets in the clean CI run of
-the table under Measured results above:
+The checks of the node, as run by `make ci` in the clean CI run of the table
+under Measured results above, and by `make model`, `make synth-hsr` and
+`make pnr` in the runs given there:
 
 | Check | Result |
 | --- | --- |
@@ -358,7 +359,7 @@ twice or drop it outside the network and node bounds stated in
 
 | Area | Issue |
 | --- | --- |
-| synthesis | Synthesis keeps the best of four builds by its own layout estimate, which differs from the ideal-clock timing that decides a run by tens of ps, so a change of text or setting can move a target's slack that much. The limits of fan-out 16 and slew 100 ps steer buffering and sizing and are not bounds: `make synth-prp` keeps 1,342 nets over the fan-out limit (the widest of 64 loads) and 14,387 over the slew limit (the worst at 273 ps), all inside the libraries' own limit, and layout repairs them. `make synth-hsr` meets the core clock with the least margin of the synthesis targets, 47.3 ps. In `tbr_dd` and `tbr_hsr_dd`, synthesis may share the two subtractions of the oldest live time and let `i_tick_ms` into their carry chain (seen in `make synth-dd` and in trial builds of `tbr_hsr_dd` with the slew limit alone), where the comment in `tbr_hsr_dd` says the tick only selects between results. That path meets the clock in every run above (160.6 ps in `make synth-dd`, outside the five worst paths of `make synth-hsr_dd`). `tbr_hsr_host` passes layout with the least setup margin, 39.6 ps at WC, on paths from its inputs that carry hold buffers (30 on the worst, from `i_rx_word`) against a clock tree of some 390 ps at WC. |
+| synthesis | Synthesis keeps the best of four builds by its own layout estimate, which differs from the ideal-clock timing that decides a run by tens of ps, so a change of text or setting can move a target's slack that much. The limits of fan-out 16 and slew 100 ps steer buffering and sizing and are not bounds: `make synth-prp` keeps 1,342 nets over the fan-out limit (the widest of 64 loads) and 14,387 over the slew limit (the worst at 273 ps), all inside the standard cells' own limit of 320 ps. The worst of these nets in `make synth-prp`, `make synth-hsr` and `make synth-hsr_host` (273, 257 and 242 ps) drive write pins of memory macros, whose library sets a default limit of 227 ps. How many nets pass that limit is not reported, and it was not checked whether the timer applies it to macro pins. `make synth-hsr` meets the core clock with the least margin of the synthesis targets, 47.3 ps. In `tbr_dd` and `tbr_hsr_dd`, synthesis may share the two subtractions of the oldest live time and let `i_tick_ms` into their carry chain (seen in `make synth-dd` and in trial builds of `tbr_hsr_dd` with the slew limit alone), where the comment in `tbr_hsr_dd` says the tick only selects between results. That path meets the clock in every run above (160.6 ps in `make synth-dd`, outside the five worst paths of `make synth-hsr_dd`). `tbr_hsr_host` passes layout with the least setup margin, 39.6 ps at WC, on paths from its inputs that carry hold buffers (30 on the worst, from `i_rx_word`) against a clock tree of some 390 ps at WC. |
 | reset | By reading, the write-side reset of each transmit FIFO is formed from the core reset and the lane's flush request and enters the transmit domain's synchronizer of the far reset as a combinational signal, which a clock-crossing check may flag; a glitch there only delays the handshake by a cycle. The ready and valid of a FIFO side are not gated by that side's own reset, so a word can still move at the first edge of a reset; the scoreboard of `async_fifo_*` allows for it. |
 | receive | Bursts of one-byte frames with no preamble and a one-byte gap (a frame every 24 ns, far outside the standard) overflow the receive FIFO of `tbr_gmii_rx`, and the subscribed frames behind them are lost (seen in a probe, not in the suite). Runts of two to eight bytes are absorbed (`sub_start_lost`). |
 | supervision | The ends of up to three later frames can wait behind a frame whose walk is still running. That holds while a walk ends within 128 cycles of its end word; `gsub_lag` measured up to 102 cycles, and a PDU full of empty nested elements may be slower, which is not proved. The walker's last cut-off arm of the outcome decode can no longer be reached, since no header is read past its parent's end. |
