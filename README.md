@@ -197,8 +197,9 @@ alone (`make synth-<unit>`), with 51.1 ps (`tbr_hsr_dd`) to 285.2 ps
 Each block is laid out unit by unit, and `make pnr` lays out all fourteen
 units of both blocks (the shared clock and receive units once). The glue of
 the two tops themselves (53 and 19 cells) is not laid out. The table gives
-each layout's size, its worst setup and hold slack at the slow (WC) and fast (BC) corners, and the router's DRC count
-(`make pnr-<unit>`, in one `make pnr` run).
+each layout's size, its worst setup and hold slack at the slow (WC) and fast
+(BC) corners, and the router's DRC count (`make pnr-<unit>`, in one
+`make pnr` run).
 
 | Unit | Size | Setup WC / BC ps | Hold WC / BC ps | DRC | Verdict |
 | --- | --- | --- | --- | --- | --- |
@@ -228,8 +229,8 @@ on the inputs leaves room for what detailed routing adds.
 The equivalence checker proves the synthesized netlist of each of the eight
 PRP units and its routed netlist equal to the RTL (`make equiv-<unit>`, with
 `NETLIST=…` for a routed one, exit 0 for each, 3 to 90 s of proof as
-`make equiv-summary` lists them). The routed netlists of `tbr_dd`, `tbr_gpub` and `tbr_tx` are proved at their layout
-sizes. The synthesized PRP top passes `gate_smoke` in the simulator
+`make equiv-summary` lists them). The routed netlists of `tbr_dd`,
+`tbr_gpub` and `tbr_tx` are proved at their layout sizes. The synthesized PRP top passes `gate_smoke` in the simulator
 (`make gate-sim`: a trip reaches both LANs in 150.1 ns as a GOOSE frame with
 PRP trailer, and a PRP pair reaches the host once, 379 checks) and leaves
 reset with every control output known after 1 and 16 reset edges
